@@ -1,0 +1,748 @@
+// Core ports, lockstep AXI and commit interface testbench
+
+module srr_coreside_tb;
+  import srr_pkg::*;
+
+  localparam int unsigned QueueBits = 5;
+
+  typedef struct packed {
+    srr_word_addr_t word_addr;
+    int unsigned    due;
+  } forward_entry_t;
+
+  logic                                        clk;
+  logic                                        rst_n;
+  int unsigned                                 cycle;
+  int unsigned                                 errors;
+
+  srr_config_t                                 cfg;
+
+  // Core side
+  srr_axi_req_t      [     NumCores-1:0]       master_req;
+  srr_axi_req_t      [     NumCores-1:0]       core_axi_req;
+  srr_axi_rsp_t      [     NumCores-1:0]       core_axi_rsp;
+  srr_commit_t       [     NumCores-1:0]       master_commit;
+  srr_commit_t       [     NumCores-1:0]       core_commit;
+  logic              [     NumCores-1:0]       core_parity_error;
+  logic              [     NumCores-1:0]       master_run;
+  logic              [     NumCores-1:0]       master_restart;
+  logic              [     NumCores-1:0]       master_idle;
+  logic              [     NumCores-1:0][31:0] master_seed;
+  int unsigned                                 master_errors                [NumCores];
+  int unsigned                                 master_writes                [NumCores];
+  int unsigned                                 master_reads                 [NumCores];
+  int unsigned                                 master_stores                [NumCores];
+
+  // Between the units
+  srr_axi_req_t      [     NumCores-1:0]       port_axi_req;
+  srr_axi_rsp_t      [     NumCores-1:0]       port_axi_rsp;
+  logic              [     NumCores-1:0]       port_enable;
+  logic              [     NumCores-1:0]       port_commit_store_valid;
+  srr_store_record_t [     NumCores-1:0]       port_commit_store;
+  logic              [     NumCores-1:0]       lockstep_port_device_checked;
+  logic              [     NumCores-1:0]       commit_store_valid;
+  srr_store_record_t [     NumCores-1:0]       commit_store;
+
+  // Journal, forwarding and sequencer models
+  logic              [     NumCores-1:0]       port_journal_req_valid;
+  srr_mem_req_t      [     NumCores-1:0]       port_journal_req;
+  logic              [     NumCores-1:0]       journal_port_req_ready;
+  logic              [     NumCores-1:0]       journal_port_store_space;
+  logic              [     NumCores-1:0]       port_journal_store_reserve;
+  logic              [     NumCores-1:0]       forward_port_load_valid;
+  srr_load_rsp_t     [     NumCores-1:0]       forward_port_load_rsp;
+  logic              [     NumCores-1:0]       port_seq_queue_empty;
+  logic              [     NumCores-1:0]       port_seq_device_load;
+  logic              [     NumCores-1:0]       port_apb_full_stall;
+  logic              [     NumCores-1:0]       seq_port_hold_writes;
+  logic              [     NumCores-1:0]       seq_port_squash;
+  logic              [     NumCores-1:0]       seq_port_device_go;
+  logic              [  NumContexts-1:0]       seq_forward_squash;
+  logic              [  NumContexts-1:0]       seq_commit_squash;
+  srr_commit_t       [     NumCores-1:0]       commit_aligned;
+  logic              [  NumContexts-1:0]       commit_seq_pending_empty;
+  srr_error_t        [  NumContexts-1:0]       commit_seq_error;
+  srr_error_t                                  lockstep_seq_error;
+
+  // Fault injection on core 1's request and on commit records
+  logic                                        inject_read_address;
+  logic                                        inject_commit_value;
+  logic                                        inject_store_data;
+  logic                                        inject_fake_store;
+
+  // Expected errors
+  logic                                        expect_error;
+  srr_error_cause_e                            expected_cause;
+  int unsigned                                 detections;
+
+  // Mode-dependent stagger of core 1's run and restart
+  logic              [StaggerCycles-1:0]       run_delay_q;
+  logic              [StaggerCycles-1:0]       restart_delay_q;
+  logic                                        leader_run;
+  logic                                        leader_restart;
+  logic                                        follower_run;
+  logic                                        follower_restart;
+  logic              [             31:0]       leader_seed;
+  logic              [             31:0]       follower_seed;
+  logic                                        lockstep;
+
+  assign lockstep = (cfg.mode == MODE_LOCKSTEP);
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Model device regions as the port should
+  function automatic logic expected_device(srr_addr_t addr);
+    return (addr >= 32'h4000_0000 && addr < 32'h4000_1000) ||
+        (addr >= 32'h4001_0000 && addr < 32'h4001_2000);
+  endfunction
+
+  function automatic srr_strb_t expected_lanes(logic [1:0] offset, logic [2:0] size);
+    case (size)
+      3'd0:    return srr_strb_t'(4'b0001 << offset);
+      3'd1:    return offset[1] ? 4'b1100 : 4'b0011;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic srr_word_t memory_word(srr_word_addr_t word_addr);
+    return 32'(word_addr) * 32'h9E37_79B1 ^ 32'h5A5A_0F0F;
+  endfunction
+
+  function automatic logic [1:0] memory_resp(srr_word_addr_t word_addr);
+    return (word_addr[5:0] == 6'h2A) ? AxiRespSlverr : AxiRespOkay;
+  endfunction
+
+  // Core models
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_delay_q     <= '0;
+      restart_delay_q <= '0;
+    end else begin
+      run_delay_q     <= {run_delay_q[StaggerCycles-2:0], leader_run};
+      restart_delay_q <= {restart_delay_q[StaggerCycles-2:0], leader_restart};
+    end
+  end
+
+  assign master_run[0]     = leader_run;
+  assign master_restart[0] = leader_restart;
+  assign master_seed[0]    = leader_seed;
+  assign master_run[1]     = lockstep ? run_delay_q[StaggerCycles-1] : follower_run;
+  assign master_restart[1] = lockstep ? restart_delay_q[StaggerCycles-1] : follower_restart;
+  assign master_seed[1]    = lockstep ? leader_seed : follower_seed;
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_master
+    srr_coreside_master #(
+        .Name(core == 0 ? "core0" : "core1")
+    ) u_master (
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .run_i             (master_run[core]),
+        .restart_i         (master_restart[core]),
+        .seed_i            (master_seed[core]),
+        .squash_i          (seq_port_squash[core]),
+        .axi_req_o         (master_req[core]),
+        .axi_rsp_i         (core_axi_rsp[core]),
+        .commit_o          (master_commit[core]),
+        .idle_o            (master_idle[core]),
+        .errors_o          (master_errors[core]),
+        .writes_done_o     (master_writes[core]),
+        .reads_done_o      (master_reads[core]),
+        .stores_committed_o(master_stores[core])
+    );
+  end
+
+  // Apply injected faults between the core models and the block
+  always_comb begin
+    core_axi_req = master_req;
+    core_commit  = master_commit;
+    if (inject_read_address && master_req[1].ar_valid) begin
+      core_axi_req[1].ar.addr[4] = ~master_req[1].ar.addr[4];
+    end
+    if (inject_commit_value && master_commit[1].valid) begin
+      core_commit[1].rd_value[0] = ~master_commit[1].rd_value[0];
+    end
+    if (inject_store_data && master_commit[1].valid && master_commit[1].store_valid) begin
+      core_commit[1].store_data = ~master_commit[1].store_data;
+      core_commit[1].store_strb = 4'b1111;
+    end
+    if (inject_fake_store) begin
+      core_commit[1]             = '0;
+      core_commit[1].valid       = 1'b1;
+      core_commit[1].store_valid = 1'b1;
+      core_commit[1].store_addr  = 32'h0000_2000;
+      core_commit[1].store_strb  = 4'b1111;
+    end
+  end
+
+  // Units under test
+  srr_lockstep_axi u_lockstep_axi (
+      .clk_i                         (clk),
+      .rst_ni                        (rst_n),
+      .cfg_mode_i                    (cfg.mode),
+      .core_axi_req_i                (core_axi_req),
+      .core_axi_rsp_o                (core_axi_rsp),
+      .port_axi_req_o                (port_axi_req),
+      .port_axi_rsp_i                (port_axi_rsp),
+      .port_enable_o                 (port_enable),
+      .port_store_valid_i            (port_commit_store_valid),
+      .port_store_i                  (port_commit_store),
+      .lockstep_commit_store_valid_o (commit_store_valid),
+      .lockstep_commit_store_o       (commit_store),
+      .lockstep_port_device_checked_o(lockstep_port_device_checked),
+      .seq_lockstep_squash_i         (seq_port_squash),
+      .lockstep_seq_error_o          (lockstep_seq_error)
+  );
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_port
+    srr_core_port u_core_port (
+        .clk_i                         (clk),
+        .rst_ni                        (rst_n),
+        .cfg_i                         (cfg),
+        .enable_i                      (port_enable[core]),
+        .core_port_axi_req_i           (port_axi_req[core]),
+        .port_core_axi_rsp_o           (port_axi_rsp[core]),
+        .port_journal_req_valid_o      (port_journal_req_valid[core]),
+        .port_journal_req_o            (port_journal_req[core]),
+        .journal_port_req_ready_i      (journal_port_req_ready[core]),
+        .journal_port_store_space_i    (journal_port_store_space[core]),
+        .port_journal_store_reserve_o  (port_journal_store_reserve[core]),
+        .forward_port_load_valid_i     (forward_port_load_valid[core]),
+        .forward_port_load_rsp_i       (forward_port_load_rsp[core]),
+        .port_commit_store_valid_o     (port_commit_store_valid[core]),
+        .port_commit_store_o           (port_commit_store[core]),
+        .lockstep_port_device_checked_i(lockstep_port_device_checked[core]),
+        .seq_port_hold_writes_i        (seq_port_hold_writes[core]),
+        .seq_port_squash_i             (seq_port_squash[core]),
+        .seq_port_device_go_i          (seq_port_device_go[core]),
+        .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
+        .port_seq_device_load_o        (port_seq_device_load[core]),
+        .port_apb_full_stall_o         (port_apb_full_stall[core])
+    );
+  end
+
+  srr_commit_if u_commit_if (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cfg_mode_i                (cfg.mode),
+      .core_commit_i             (core_commit),
+      .core_parity_error_i       (core_parity_error),
+      .store_valid_i             (commit_store_valid),
+      .store_i                   (commit_store),
+      .seq_commit_squash_i       (seq_commit_squash),
+      .commit_aligned_o          (commit_aligned),
+      .commit_seq_pending_empty_o(commit_seq_pending_empty),
+      .commit_seq_error_o        (commit_seq_error)
+  );
+
+  // Journal and forwarding models, one per port
+  for (genvar core = 0; core < NumCores; core++) begin : g_model
+    srr_mem_req_t                   expected_q         [2**QueueBits];
+    logic           [QueueBits-1:0] expected_head_q;
+    logic           [QueueBits-1:0] expected_tail_q;
+    forward_entry_t                 forward_q          [2**QueueBits];
+    logic           [QueueBits-1:0] forward_head_q;
+    logic           [QueueBits-1:0] forward_tail_q;
+    logic                           normal;
+    logic                           write_handshake;
+    logic                           read_handshake;
+    logic                           dispatch;
+    logic                           forward_squash;
+    logic           [         31:0] random_q;
+    int unsigned                    device_wait_q;
+    int unsigned                    hold_left_q;
+    int unsigned                    dispatched_q;
+    int unsigned                    answered_q;
+    int unsigned                    device_loads_q;
+    int unsigned                    squashed_answers_q;
+    int unsigned                    bursts_q;
+
+    initial begin
+      dispatched_q       = 0;
+      answered_q         = 0;
+      device_loads_q     = 0;
+      squashed_answers_q = 0;
+      bursts_q           = 0;
+    end
+
+    assign normal = port_enable[core] && !seq_port_squash[core];
+    assign write_handshake = port_axi_req[core].aw_valid && port_axi_rsp[core].aw_ready &&
+        port_axi_req[core].aw.len == '0;
+    assign read_handshake = port_axi_req[core].ar_valid && port_axi_rsp[core].ar_ready &&
+        port_axi_req[core].ar.len == '0;
+    assign dispatch = port_journal_req_valid[core] && journal_port_req_ready[core];
+    assign forward_squash = seq_forward_squash[lockstep?0 : core];
+    assign journal_port_req_ready[core] = random_q[2:0] != 3'd0;
+    assign seq_port_device_go[core] = device_wait_q >= 3;
+    assign seq_port_hold_writes[core] = hold_left_q != 0;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expected_head_q                <= '0;
+        expected_tail_q                <= '0;
+        forward_head_q                 <= '0;
+        forward_tail_q                 <= '0;
+        random_q                       <= 32'h1234_5677 + 32'(core) * 32'h0101_0101;
+        journal_port_store_space[core] <= 1'b0;
+        forward_port_load_valid[core]  <= 1'b0;
+        device_wait_q                  <= 0;
+        hold_left_q                    <= 0;
+      end else begin
+        automatic logic [QueueBits-1:0] expected_head = expected_head_q;
+        automatic logic [QueueBits-1:0] expected_tail = expected_tail_q;
+
+        // Count the cases the run went through
+        if (dispatch && port_journal_req[core].device && !port_journal_req[core].write) begin
+          device_loads_q <= device_loads_q + 1;
+        end
+        if (seq_port_squash[core] && core_axi_rsp[core].r_valid && master_req[core].r_ready) begin
+          squashed_answers_q <= squashed_answers_q + 1;
+        end
+        if ((port_axi_req[core].aw_valid && port_axi_rsp[core].aw_ready &&
+             port_axi_req[core].aw.len != '0) ||
+            (port_axi_req[core].ar_valid && port_axi_rsp[core].ar_ready &&
+             port_axi_req[core].ar.len != '0)) begin
+          bursts_q <= bursts_q + 1;
+        end
+
+        random_q <= random_q ^ (random_q << 13) ^ ((random_q ^ (random_q << 13)) >> 17) ^
+            ((random_q ^ (random_q << 13) ^ ((random_q ^ (random_q << 13)) >> 17)) << 5);
+        journal_port_store_space[core] <= random_q[7:4] != 4'd0;
+
+        // Hold writes now and then
+        if (hold_left_q != 0) begin
+          hold_left_q <= hold_left_q - 1;
+        end else if (random_q[15:10] == 6'd0) begin
+          hold_left_q <= 6;
+        end
+
+        // Let a held device load go after a few cycles
+        device_wait_q <= port_seq_device_load[core] && normal ? device_wait_q + 1 : 0;
+
+        // No store is accepted while writes are held or the journal has no space
+        if (normal && write_handshake &&
+            (seq_port_hold_writes[core] || !journal_port_store_space[core])) begin
+          $display("tb: ERROR port %0d accepted a store without space or during a hold", core);
+          errors++;
+        end
+        if (port_journal_store_reserve[core] != (normal && write_handshake)) begin
+          $display("tb: ERROR port %0d reservation does not match its store", core);
+          errors++;
+        end
+
+        // Check the journal requests against the accepted transfers
+        if (dispatch) begin
+          automatic srr_mem_req_t expected = expected_q[expected_head];
+          automatic srr_mem_req_t actual = port_journal_req[core];
+          if (expected_head == expected_tail) begin
+            $display("tb: ERROR port %0d dispatched with nothing accepted", core);
+            errors++;
+          end else if (actual.write != expected.write || actual.device != expected.device ||
+                       actual.word_addr != expected.word_addr || actual.strb != expected.strb ||
+                       (expected.write && actual.data != expected.data)) begin
+            $display("tb: ERROR port %0d request %p, expected %p", core, actual, expected);
+            errors++;
+          end
+          expected_head = expected_head + 1'b1;
+          dispatched_q <= dispatched_q + 1;
+          if (!actual.write) begin
+            forward_q[forward_tail_q] <= '{
+                word_addr: actual.word_addr,
+                due: cycle + 2 + 32'(random_q[20:18])
+            };
+            forward_tail_q <= forward_tail_q + 1'b1;
+          end
+        end
+        if (normal && write_handshake) begin
+          expected_q[expected_tail] <= '{
+              write: 1'b1,
+              device: expected_device(port_axi_req[core].aw.addr),
+              word_addr: port_axi_req[core].aw.addr[AddrWidth-1:2],
+              data: port_axi_req[core].w.data,
+              strb: port_axi_req[core].w.strb
+          };
+          expected_tail = expected_tail + 1'b1;
+        end
+        if (normal && read_handshake) begin
+          expected_q[expected_tail] <= '{
+              write: 1'b0,
+              device: expected_device(port_axi_req[core].ar.addr),
+              word_addr: port_axi_req[core].ar.addr[AddrWidth-1:2],
+              data: '0,
+              strb: expected_lanes(port_axi_req[core].ar.addr[1:0], port_axi_req[core].ar.size)
+          };
+          expected_tail = expected_tail + 1'b1;
+        end
+        if (!normal) begin
+          expected_head = expected_tail;
+        end
+        expected_head_q <= expected_head;
+        expected_tail_q <= expected_tail;
+
+        // Answer loads in order after their latency, dropping them on a squash
+        forward_port_load_valid[core] <= 1'b0;
+        if (forward_squash) begin
+          forward_head_q <= dispatch && !port_journal_req[core].write ? forward_tail_q + 1'b1 :
+              forward_tail_q;
+        end else if (forward_head_q != forward_tail_q && forward_q[forward_head_q].due <= cycle)
+            begin
+          forward_port_load_valid[core] <= 1'b1;
+          forward_port_load_rsp[core] <= '{
+              data: memory_word(forward_q[forward_head_q].word_addr),
+              resp: memory_resp(forward_q[forward_head_q].word_addr)
+          };
+          forward_head_q <= forward_head_q + 1'b1;
+          answered_q <= answered_q + 1;
+        end
+      end
+    end
+  end
+
+  int unsigned own_port_cycles;
+  initial own_port_cycles = 0;
+  always @(posedge clk) begin
+    if (u_lockstep_axi.own_port) own_port_cycles <= own_port_cycles + 1;
+  end
+
+  // Error monitor
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int context_index = 0; context_index < NumContexts; context_index++) begin
+        if (commit_seq_error[context_index].valid) begin
+          if (expect_error && commit_seq_error[context_index].cause == expected_cause) begin
+            detections <= detections + 1;
+          end else begin
+            $display("tb: ERROR unexpected commit error %s on context %0d at cycle %0d",
+                     commit_seq_error[context_index].cause.name(), context_index, cycle);
+            errors++;
+          end
+        end
+      end
+      if (lockstep_seq_error.valid) begin
+        if (expect_error && expected_cause == ERR_AXI_MISMATCH) begin
+          detections <= detections + 1;
+        end else begin
+          $display("tb: ERROR unexpected AXI mismatch at cycle %0d", cycle);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Test steps
+  task automatic step(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic set_squash(int unsigned context_index, logic value);
+    if (lockstep) begin
+      seq_port_squash    <= {NumCores{value}};
+      seq_forward_squash <= value ? 2'b01 : 2'b00;
+      seq_commit_squash  <= value ? 2'b01 : 2'b00;
+    end else begin
+      seq_port_squash[context_index]    <= value;
+      seq_forward_squash[context_index] <= value;
+      seq_commit_squash[context_index]  <= value;
+    end
+  endtask
+
+  task automatic set_run(int unsigned context_index, logic value);
+    if (lockstep || context_index == 0) leader_run <= value;
+    if (!lockstep && context_index == 1) follower_run <= value;
+  endtask
+
+  task automatic restart(int unsigned context_index, logic [31:0] seed);
+    if (lockstep || context_index == 0) begin
+      leader_seed    <= seed;
+      leader_restart <= 1'b1;
+      leader_run     <= 1'b1;
+    end else begin
+      follower_seed    <= seed;
+      follower_restart <= 1'b1;
+      follower_run     <= 1'b1;
+    end
+    step(1);
+    leader_restart   <= 1'b0;
+    follower_restart <= 1'b0;
+  endtask
+
+  function automatic logic context_idle(int unsigned context_index);
+    if (lockstep) return &master_idle;
+    return master_idle[context_index];
+  endfunction
+
+  // Roll a context back: squash, abort after two cycles, wait for every answer, restart
+  task automatic rollback(int unsigned context_index, logic [31:0] seed);
+    int unsigned waited;
+    set_squash(context_index, 1'b1);
+    step(2);
+    set_run(context_index, 1'b0);
+    waited = 0;
+    while (waited < 24 || !context_idle(
+        context_index
+    )) begin
+      step(1);
+      waited++;
+      if (waited > 400) begin
+        $display("tb: ERROR context %0d still owed responses after a squash", context_index);
+        errors++;
+        break;
+      end
+    end
+    set_squash(context_index, 1'b0);
+    restart(context_index, seed);
+  endtask
+
+  int unsigned detections_before;
+
+  // Squash a split context for a few cycles while its core keeps running
+  task automatic short_squash(int unsigned context_index);
+    set_squash(context_index, 1'b1);
+    step(3);
+    set_squash(context_index, 1'b0);
+  endtask
+
+  task automatic expect_detection(srr_error_cause_e cause);
+    expected_cause <= cause;
+    expect_error   <= 1'b1;
+    detections_before = detections;
+  endtask
+
+  task automatic check_detection(string what);
+    step(6);
+    if (detections == detections_before) begin
+      $display("tb: ERROR %s was not detected", what);
+      errors++;
+    end else begin
+      $display("tb: %s detected", what);
+    end
+  endtask
+
+  task automatic end_detection();
+    expect_error <= 1'b0;
+  endtask
+
+  task automatic traffic(int unsigned cycles, int unsigned rollbacks, logic [31:0] seed);
+    int unsigned gap;
+    gap = cycles / (rollbacks + 1);
+    for (int unsigned round = 0; round < rollbacks; round++) begin
+      step(gap);
+      rollback(lockstep ? 0 : round % NumContexts, seed + round);
+    end
+    step(gap);
+  endtask
+
+  task automatic quiesce();
+    int unsigned waited;
+    leader_run   <= 1'b0;
+    follower_run <= 1'b0;
+    waited = 0;
+    while (!(&master_idle) || !(&commit_seq_pending_empty)) begin
+      step(1);
+      waited++;
+      if (waited > 400) begin
+        $display("tb: ERROR cores did not go idle");
+        errors++;
+        break;
+      end
+    end
+    step(8);
+  endtask
+
+  task automatic start_mode(srr_mode_e mode, logic [31:0] seed);
+    cfg.mode <= mode;
+    step(4);
+    if (mode == MODE_LOCKSTEP) begin
+      restart(0, seed);
+    end else begin
+      fork
+        restart(0, seed);
+        restart(1, seed ^ 32'h00FF_FF00);
+      join
+    end
+  endtask
+
+  task automatic report_progress(string phase);
+    $display("tb: %s done at cycle %0d, writes %0d/%0d, reads %0d/%0d, store commits %0d/%0d",
+             phase, cycle, master_writes[0], master_writes[1], master_reads[0], master_reads[1],
+             master_stores[0], master_stores[1]);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned total_errors;
+    int unsigned waited;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("tb: seed %0d", seed);
+
+    cycle               = 0;
+    errors              = 0;
+    cfg                 = '0;
+    cfg.mode            = MODE_SPLIT;
+    cfg.region[0]       = '{base: 20'h40000, size: 20'd1};
+    cfg.region[1]       = '{base: 20'h40010, size: 20'd2};
+    cfg.region[2]       = '{base: 20'h00001, size: 20'd0};
+    cfg.region[3]       = '{base: 20'h00002, size: 20'd0};
+    core_parity_error   = '0;
+    seq_port_squash     = '0;
+    seq_forward_squash  = '0;
+    seq_commit_squash   = '0;
+    inject_read_address = 1'b0;
+    inject_commit_value = 1'b0;
+    inject_store_data   = 1'b0;
+    inject_fake_store   = 1'b0;
+    expect_error        = 1'b0;
+    expected_cause      = ERR_NONE;
+    detections          = 0;
+    leader_run          = 1'b0;
+    leader_restart      = 1'b0;
+    follower_run        = 1'b0;
+    follower_restart    = 1'b0;
+    leader_seed         = seed;
+    follower_seed       = seed + 1;
+
+    rst_n               = 1'b0;
+    step(4);
+    rst_n <= 1'b1;
+
+    // Split mode traffic with rollbacks
+    $display("tb: split mode traffic");
+    start_mode(MODE_SPLIT, seed * 7 + 1);
+    traffic(6000, 6, seed * 11);
+    report_progress("split traffic");
+
+    // Split mode detection
+    expect_detection(ERR_STORE_CHECK);
+    inject_store_data <= 1'b1;
+    do step(1); while (!(master_commit[1].valid && master_commit[1].store_valid));
+    inject_store_data <= 1'b0;
+    check_detection("split store data mismatch");
+    end_detection();
+    rollback(1, seed + 100);
+
+    expect_detection(ERR_PARITY);
+    core_parity_error[0] <= 1'b1;
+    step(1);
+    core_parity_error[0] <= 1'b0;
+    check_detection("split parity error");
+    end_detection();
+    rollback(0, seed + 101);
+
+    set_run(1, 1'b0);
+    waited = 0;
+    while (!master_idle[1] || !commit_seq_pending_empty[1]) begin
+      step(1);
+      waited++;
+      if (waited > 400) begin
+        $display("tb: ERROR core 1 did not go idle");
+        errors++;
+        break;
+      end
+    end
+    step(4);
+    expect_detection(ERR_STORE_CHECK);
+    inject_fake_store <= 1'b1;
+    step(1);
+    inject_fake_store <= 1'b0;
+    check_detection("split store commit with no AXI store");
+    end_detection();
+    rollback(1, seed + 102);
+    traffic(1000, 0, seed);
+    report_progress("split detection");
+
+    // Short squashes with the cores still running
+    for (int round = 0; round < 20; round++) begin
+      step(50);
+      short_squash(round % NumContexts);
+    end
+    report_progress("split short squashes");
+
+    // Lockstep traffic with rollbacks
+    $display("tb: lockstep traffic");
+    quiesce();
+    start_mode(MODE_LOCKSTEP, seed * 13 + 5);
+    traffic(8000, 8, seed * 17);
+    report_progress("lockstep traffic");
+
+    // Lockstep detection
+    expect_detection(ERR_AXI_MISMATCH);
+    inject_read_address <= 1'b1;
+    do step(1); while (!master_req[1].ar_valid);
+    inject_read_address <= 1'b0;
+    check_detection("lockstep read address mismatch");
+    end_detection();
+    rollback(0, seed + 200);
+    step(200);
+
+    expect_detection(ERR_COMMIT_MISMATCH);
+    inject_commit_value <= 1'b1;
+    do step(1); while (!master_commit[1].valid);
+    inject_commit_value <= 1'b0;
+    check_detection("lockstep commit mismatch");
+    end_detection();
+    rollback(0, seed + 201);
+    step(200);
+
+    expect_detection(ERR_PARITY);
+    core_parity_error[0] <= 1'b1;
+    step(1);
+    core_parity_error[0] <= 1'b0;
+    check_detection("lockstep parity error on core 0");
+    end_detection();
+    rollback(0, seed + 202);
+    traffic(1000, 0, seed);
+    report_progress("lockstep detection");
+
+    // Reset in mid-traffic, then traffic from the first cycle after reset
+    $display("tb: reset under traffic");
+    rst_n <= 1'b0;
+    leader_run <= 1'b0;
+    step(3);
+    rst_n <= 1'b1;
+    restart(0, seed * 19 + 3);
+    traffic(3000, 3, seed * 23);
+    report_progress("lockstep after reset");
+
+    quiesce();
+    rst_n <= 1'b0;
+    step(3);
+    rst_n <= 1'b1;
+    cfg.mode <= MODE_SPLIT;
+    fork
+      restart(0, seed * 29);
+      restart(1, seed * 31);
+    join
+    traffic(3000, 2, seed * 37);
+    quiesce();
+    report_progress("split after reset");
+
+    $display("tb: port 0 dispatched %0d, device loads %0d, bursts %0d, answers in squash %0d",
+             g_model[0].dispatched_q, g_model[0].device_loads_q, g_model[0].bursts_q,
+             g_model[0].squashed_answers_q);
+    $display("tb: port 1 dispatched %0d, device loads %0d, bursts %0d, answers in squash %0d",
+             g_model[1].dispatched_q, g_model[1].device_loads_q, g_model[1].bursts_q,
+             g_model[1].squashed_answers_q);
+    $display("tb: core 1 served by its own port in %0d cycles", own_port_cycles);
+    total_errors = errors + master_errors[0] + master_errors[1];
+    if (master_writes[0] < 500 || master_reads[0] < 500 || master_writes[1] < 500 ||
+        master_reads[1] < 500 || master_stores[0] < 200 || master_stores[1] < 200) begin
+      $display("tb: ERROR too little traffic completed");
+      total_errors++;
+    end
+    if (total_errors == 0) begin
+      $display("coreside: PASS");
+    end else begin
+      $display("coreside: FAIL, %0d errors", total_errors);
+    end
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #5ms;
+    $display("coreside: FAIL, timeout");
+    $finish;
+  end
+
+endmodule

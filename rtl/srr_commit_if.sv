@@ -1,0 +1,211 @@
+// Commit interface and lockstep commit compare
+
+module srr_commit_if
+  import srr_pkg::*;
+#(
+    parameter int unsigned PendingDepth = 8
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  srr_mode_e                           cfg_mode_i,
+    input  srr_commit_t       [   NumCores-1:0] core_commit_i,
+    input  logic              [   NumCores-1:0] core_parity_error_i,
+    input  logic              [   NumCores-1:0] store_valid_i,
+    input  srr_store_record_t [   NumCores-1:0] store_i,
+    input  logic              [NumContexts-1:0] seq_commit_squash_i,
+    output srr_commit_t       [   NumCores-1:0] commit_aligned_o,
+    output logic              [NumContexts-1:0] commit_seq_pending_empty_o,
+    output srr_error_t        [NumContexts-1:0] commit_seq_error_o
+);
+
+  localparam int unsigned Leader = 0;
+  localparam int unsigned Follower = 1;
+
+  logic                            lockstep;
+  logic        [     NumCores-1:0] core_squash;
+
+  logic        [     NumCores-1:0] input_valid_q;
+  srr_commit_t [     NumCores-1:0] input_record_q;
+  logic        [     NumCores-1:0] input_parity_q;
+
+  logic        [StaggerCycles-1:0] stagger_valid_q;
+  srr_commit_t [StaggerCycles-1:0] stagger_record_q;
+  logic        [StaggerCycles-1:0] stagger_parity_q;
+
+  srr_commit_t [     NumCores-1:0] aligned;
+  logic        [     NumCores-1:0] aligned_parity;
+  logic                            commit_mismatch;
+
+  logic        [     NumCores-1:0] pending_check_error;
+  logic        [     NumCores-1:0] pending_overflow;
+  logic        [     NumCores-1:0] pending_empty;
+
+  logic        [  NumContexts-1:0] context_parity;
+  logic        [  NumContexts-1:0] context_store_check;
+  logic        [  NumContexts-1:0] context_mismatch;
+  srr_addr_t   [  NumContexts-1:0] context_store_addr;
+  srr_addr_t   [  NumContexts-1:0] context_pc;
+  srr_error_t  [  NumContexts-1:0] error_q;
+
+  assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
+
+  // Map context squashes to cores
+  for (genvar core = 0; core < NumCores; core++) begin : g_squash
+    assign core_squash[core] = lockstep ? seq_commit_squash_i[0] : seq_commit_squash_i[core];
+  end
+
+  // Register the commit records and parity inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_valid_q  <= '0;
+      input_parity_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        input_valid_q[core] <= core_commit_i[core].valid && !core_squash[core];
+      end
+      input_parity_q <= core_parity_error_i;
+    end
+  end
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_input
+    always_ff @(posedge clk_i) begin
+      if (core_commit_i[core].valid) begin
+        input_record_q[core] <= core_commit_i[core];
+      end
+    end
+  end
+
+  // Delay core 0 by the stagger
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stagger_valid_q  <= '0;
+      stagger_parity_q <= '0;
+    end else begin
+      stagger_valid_q[0]  <= input_valid_q[Leader] && lockstep && !core_squash[Leader];
+      stagger_parity_q[0] <= input_parity_q[Leader];
+      for (int stage = 1; stage < StaggerCycles; stage++) begin
+        stagger_valid_q[stage]  <= stagger_valid_q[stage-1] && !core_squash[Leader];
+        stagger_parity_q[stage] <= stagger_parity_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (input_valid_q[Leader]) begin
+      stagger_record_q[0] <= input_record_q[Leader];
+    end
+    for (int stage = 1; stage < StaggerCycles; stage++) begin
+      if (stagger_valid_q[stage-1]) begin
+        stagger_record_q[stage] <= stagger_record_q[stage-1];
+      end
+    end
+  end
+
+  // Align records and mask them from the first squash cycle
+  always_comb begin
+    if (lockstep) begin
+      aligned[Leader]        = stagger_record_q[StaggerCycles-1];
+      aligned[Leader].valid  = stagger_valid_q[StaggerCycles-1];
+      aligned_parity[Leader] = stagger_parity_q[StaggerCycles-1];
+    end else begin
+      aligned[Leader]        = input_record_q[Leader];
+      aligned[Leader].valid  = input_valid_q[Leader];
+      aligned_parity[Leader] = input_parity_q[Leader];
+    end
+    aligned[Follower]        = input_record_q[Follower];
+    aligned[Follower].valid  = input_valid_q[Follower];
+    aligned_parity[Follower] = input_parity_q[Follower];
+    for (int core = 0; core < NumCores; core++) begin
+      aligned[core].valid  = aligned[core].valid && !core_squash[core];
+      aligned_parity[core] = aligned_parity[core] && !core_squash[core];
+    end
+  end
+
+  assign commit_aligned_o = aligned;
+
+  // Compare aligned records, valid bit included
+  assign commit_mismatch = lockstep && !core_squash[Leader] &&
+      ((aligned[Leader].valid != aligned[Follower].valid) ||
+       (aligned[Leader].valid && (aligned[Leader] != aligned[Follower])));
+
+  // Check stores against the pending-store queues
+  for (genvar core = 0; core < NumCores; core++) begin : g_pending
+    srr_commit_pending_queue #(
+        .Depth(PendingDepth)
+    ) u_pending_queue (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .flush_i           (core_squash[core]),
+        .push_i            (store_valid_i[core]),
+        .push_record_i     (store_i[core]),
+        .commit_store_i    (aligned[core].valid && aligned[core].store_valid),
+        .commit_word_addr_i(aligned[core].store_addr[AddrWidth-1:2]),
+        .commit_data_i     (aligned[core].store_data),
+        .commit_strb_i     (aligned[core].store_strb),
+        .check_error_o     (pending_check_error[core]),
+        .overflow_o        (pending_overflow[core]),
+        .empty_o           (pending_empty[core])
+    );
+  end
+
+  // Gather errors per context
+  always_comb begin
+    if (lockstep) begin
+      context_mismatch[0] = commit_mismatch;
+      context_parity[0] = |aligned_parity;
+      context_store_check[0] = |(pending_check_error | pending_overflow);
+      context_store_addr[0]  = pending_check_error[Leader] ? aligned[Leader].store_addr :
+          aligned[Follower].store_addr;
+      context_pc[0] = aligned[Follower].pc;
+      commit_seq_pending_empty_o[0] = &pending_empty;
+      for (int context_index = 1; context_index < NumContexts; context_index++) begin
+        context_mismatch[context_index]           = 1'b0;
+        context_parity[context_index]             = 1'b0;
+        context_store_check[context_index]        = 1'b0;
+        context_store_addr[context_index]         = '0;
+        context_pc[context_index]                 = '0;
+        commit_seq_pending_empty_o[context_index] = 1'b1;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        context_mismatch[core]           = 1'b0;
+        context_parity[core]             = aligned_parity[core];
+        context_store_check[core]        = pending_check_error[core] || pending_overflow[core];
+        context_store_addr[core]         = aligned[core].store_addr;
+        context_pc[core]                 = aligned[core].pc;
+        commit_seq_pending_empty_o[core] = pending_empty[core];
+      end
+    end
+  end
+
+  // Register one error per context, mismatch first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else begin
+      for (int context_index = 0; context_index < NumContexts; context_index++) begin
+        error_q[context_index].valid <= context_mismatch[context_index] ||
+            context_parity[context_index] || context_store_check[context_index];
+        error_q[context_index].validated <= 1'b0;
+        error_q[context_index].uncorrectable <= 1'b0;
+        error_q[context_index].syndrome <= '0;
+        if (context_mismatch[context_index]) begin
+          error_q[context_index].cause <= ERR_COMMIT_MISMATCH;
+          error_q[context_index].addr  <= context_pc[context_index];
+        end else if (context_parity[context_index]) begin
+          error_q[context_index].cause <= ERR_PARITY;
+          error_q[context_index].addr  <= context_pc[context_index];
+        end else if (context_store_check[context_index]) begin
+          error_q[context_index].cause <= ERR_STORE_CHECK;
+          error_q[context_index].addr  <= context_store_addr[context_index];
+        end else begin
+          error_q[context_index].cause <= ERR_NONE;
+          error_q[context_index].addr  <= '0;
+        end
+      end
+    end
+  end
+
+  assign commit_seq_error_o = error_q;
+
+endmodule

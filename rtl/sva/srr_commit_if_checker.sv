@@ -1,0 +1,95 @@
+// Commit interface assertions
+
+module srr_commit_if_checker
+  import srr_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input srr_mode_e                     cfg_mode_i,
+    input srr_commit_t [   NumCores-1:0] core_commit_i,
+    input logic        [NumContexts-1:0] seq_commit_squash_i,
+    input srr_commit_t [   NumCores-1:0] commit_aligned_o,
+    input srr_error_t  [NumContexts-1:0] commit_seq_error_o,
+    input logic        [   NumCores-1:0] core_squash,
+    input logic        [   NumCores-1:0] pending_overflow
+);
+
+  localparam int unsigned LeaderDelay = 1 + StaggerCycles;
+  localparam int unsigned AgeWidth = 3;
+
+  logic                              lockstep;
+  logic [NumCores-1:0][AgeWidth-1:0] age_q;
+
+  assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
+
+  // Cycles since the last squash or mode change of each core, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (core_squash[core] || $changed(cfg_mode_i)) begin
+          age_q[core] <= '0;
+        end else if (age_q[core] != '1) begin
+          age_q[core] <= age_q[core] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pending-store queues never overflow
+  for (genvar core = 0; core < NumCores; core++) begin : g_core
+    assert_pending_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !pending_overflow[core]);
+
+    // A squashed context yields no aligned record
+    assert_squash_masks_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_squash[core] |-> !commit_aligned_o[core].valid);
+  end
+
+  // Alignment delays exact
+  assert_leader_delay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && age_q[0] >= AgeWidth'(LeaderDelay) && !core_squash[0] |->
+      commit_aligned_o[0].valid == $past(
+      core_commit_i[0].valid, LeaderDelay
+  ) && (!commit_aligned_o[0].valid || commit_aligned_o[0] == $past(
+      core_commit_i[0], LeaderDelay
+  )));
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_direct
+    if (core != 0) begin : g_follower
+      assert_direct_delay :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          age_q[core] >= AgeWidth'(1) && !core_squash[core] |->
+          commit_aligned_o[core].valid == $past(
+          core_commit_i[core].valid
+      ) && (!commit_aligned_o[core].valid || commit_aligned_o[core] == $past(
+          core_commit_i[core]
+      )));
+    end else begin : g_leader_split
+      assert_direct_delay :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !lockstep && age_q[core] >= AgeWidth'(1) && !core_squash[core] |->
+          commit_aligned_o[core].valid == $past(
+          core_commit_i[core].valid
+      ) && (!commit_aligned_o[core].valid || commit_aligned_o[core] == $past(
+          core_commit_i[core]
+      )));
+    end
+  end
+
+  // Parity and compare ignored while squashed
+  for (genvar context_index = 0; context_index < NumContexts; context_index++) begin : g_context
+    assert_no_error_while_squashed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seq_commit_squash_i[context_index] && (!lockstep || context_index == 0) |=>
+        !commit_seq_error_o[context_index].valid);
+  end
+
+  assert_no_second_context_in_lockstep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep |=> !commit_seq_error_o[NumContexts-1].valid);
+
+endmodule

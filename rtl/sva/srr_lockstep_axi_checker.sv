@@ -1,0 +1,89 @@
+// Lockstep AXI assertions
+
+module srr_lockstep_axi_checker
+  import srr_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input srr_mode_e                        cfg_mode_i,
+    input srr_axi_req_t [     NumCores-1:0] core_axi_req_i,
+    input srr_axi_rsp_t [     NumCores-1:0] core_axi_rsp_o,
+    input srr_axi_req_t [     NumCores-1:0] port_axi_req_o,
+    input srr_axi_rsp_t [     NumCores-1:0] port_axi_rsp_i,
+    input logic         [     NumCores-1:0] port_enable_o,
+    input logic         [     NumCores-1:0] seq_lockstep_squash_i,
+    input logic                             lockstep_error_valid,
+    input logic         [StaggerCycles-1:0] filled_delay_q,
+    input logic                             follower_read_request,
+    input logic                             follower_write_request,
+    input logic                             read_owed_full,
+    input logic                             write_owed_full,
+    input logic                             read_owed_empty,
+    input logic                             write_owed_empty,
+    input logic                             own_port
+);
+
+  logic lockstep;
+
+  assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
+
+  // Every AXI ready toward the cores is low in reset
+  for (genvar core = 0; core < NumCores; core++) begin : g_reset
+    assert_ready_low_in_reset :
+    assert property (@(posedge clk_i) !rst_ni |->
+        !core_axi_rsp_o[core].aw_ready && !core_axi_rsp_o[core].w_ready &&
+        !core_axi_rsp_o[core].ar_ready);
+  end
+
+  // Port enables follow the mode
+  assert_port_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_enable_o == (lockstep ? NumCores'(1) : '1));
+
+  // Mirror delay exact
+  assert_mirror_delay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
+      core_axi_rsp_o[1] == $past(
+      port_axi_rsp_i[0], StaggerCycles
+  ));
+
+  // Core 1 sees nothing of port 1 in lockstep unless squashed
+  assert_follower_port_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && !seq_lockstep_squash_i[1] |-> port_axi_req_o[1] == '0);
+
+  // Split mode passes both cores straight through
+  assert_split_pass_through :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lockstep |->
+      core_axi_rsp_o == port_axi_rsp_i && port_axi_req_o == core_axi_req_i);
+
+  // Owed-response tracking never overflows
+  assert_read_owed_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && follower_read_request |-> !read_owed_full);
+
+  assert_write_owed_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && follower_write_request |-> !write_owed_full);
+
+  // A squashed core 1 takes no new request until it is handed to its own port with nothing owed
+  assert_no_request_while_paying :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && seq_lockstep_squash_i[1] && !own_port |->
+      !core_axi_rsp_o[1].aw_ready && !core_axi_rsp_o[1].ar_ready);
+
+  assert_nothing_owed_at_hand_over :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      own_port
+  ) |-> read_owed_empty && write_owed_empty);
+
+  // Compare off while either core is squashed
+  assert_no_error_while_squashed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|seq_lockstep_squash_i) |=> !lockstep_error_valid);
+
+  assert_no_error_in_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lockstep |=> !lockstep_error_valid);
+
+endmodule
