@@ -1,0 +1,19 @@
+# Load forwarding unit test
+
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/forward
+SEED  ?= 1
+DEPTH ?= 128
+
+# The restore record's abort field matches a C++ name, which Verilator renames safely
+VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD
+
+.PHONY: test
+test:
+	@echo "forward: building with JournalDepth=$(DEPTH)"
+	@mkdir -p $(BUILD)/$(DEPTH)
+	cd $(ROOT) && verilator $(VFLAGS) -GDepth=$(DEPTH) -f dv/unit/forward/tb.f \
+	  --top-module srr_forward_tb -Mdir $(BUILD)/$(DEPTH) -o srr_forward_tb >/dev/null
+	@echo "forward: running with seed $(SEED)"
+	$(BUILD)/$(DEPTH)/srr_forward_tb +seed=$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
+	grep -q "forward: PASS" $(BUILD)/$(DEPTH)/run.log
