@@ -6,17 +6,20 @@ module srr_reset_sync (
     output logic rst_no
 );
 
-  logic [1:0] sync_q;
+  logic first_q;
+  logic second_q;
 
   // Assert at once, release after two edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= '0;
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      first_q  <= 1'b1;
+      second_q <= first_q;
     end
   end
 
-  assign rst_no = sync_q[1];
+  assign rst_no = second_q;
 
 endmodule

@@ -1,0 +1,20 @@
+# Register checkpoint unit test
+
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/checkpoint
+SEED  ?= 1
+
+# The restore record's abort field matches a C++ name, which Verilator renames safely.
+# The testbench writes upsets straight into the slot flops, a second writer by design.
+VFLAGS = --binary --timing --assert --x-assign unique --x-initial unique \
+         -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN
+
+.PHONY: test
+test:
+	@echo "checkpoint: building"
+	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/checkpoint/tb.f \
+	  --top-module srr_checkpoint_tb -Mdir $(BUILD) -o srr_checkpoint_tb >/dev/null
+	@echo "checkpoint: running with seed $(SEED) from a random initial state"
+	$(BUILD)/srr_checkpoint_tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  | tee $(BUILD)/run.log
+	grep -q "checkpoint: PASS" $(BUILD)/run.log

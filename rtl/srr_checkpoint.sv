@@ -1,0 +1,254 @@
+// Register checkpoint
+
+module srr_checkpoint
+  import srr_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  srr_config_t                         cfg_i,
+    input  srr_commit_t       [   NumCores-1:0] commit_aligned_i,
+    input  logic              [   NumCores-1:0] seq_checkpoint_vp_i,
+    input  logic              [   NumCores-1:0] seq_checkpoint_discard_i,
+    input  logic              [NumContexts-1:0] seq_checkpoint_restore_i,
+    input  logic                                seq_checkpoint_boot_i,
+    output srr_restore_beat_t [   NumCores-1:0] checkpoint_core_beat_o,
+    output logic              [NumContexts-1:0] checkpoint_seq_restore_done_o,
+    output srr_error_t        [NumContexts-1:0] checkpoint_seq_error_o
+);
+
+  localparam int unsigned PairWidth = $clog2(RestoreBeats);
+  localparam int unsigned CodeWidth = CheckpointCodeWidth;
+
+  typedef logic [CodeWidth-1:0] code_t;
+
+  logic                                                                      lockstep;
+
+  // Per file
+  logic              [     NumCores-1:0]                                     stream_start;
+  logic              [     NumCores-1:0]                                     file_boot;
+  srr_addr_t         [     NumCores-1:0]                                     file_boot_pc;
+  logic              [     NumCores-1:0][                1:0]                file_writeback_valid;
+  logic              [     NumCores-1:0][                1:0][PairWidth-1:0] file_writeback_pair;
+  logic              [     NumCores-1:0][                1:0]                file_writeback_slot;
+  code_t             [     NumCores-1:0][                1:0]                file_writeback_code;
+  logic              [     NumCores-1:0][                1:0][PairWidth-1:0] stream_file_read_pair;
+  logic              [     NumCores-1:0][                1:0]                stream_file_read_slot;
+  code_t             [     NumCores-1:0][                1:0]                file_stream_read_code;
+  logic              [     NumCores-1:0][CheckpointWords-1:0]                file_select;
+  logic              [     NumCores-1:0][CheckpointWords-1:0]                file_dirty;
+  logic              [     NumCores-1:0][CheckpointWords-1:0][          1:0] file_slot_write;
+  logic              [     NumCores-1:0]                                     file_initialized;
+  logic              [     NumCores-1:0]                                     stream_scrub_enable;
+
+  // Per stream
+  logic              [     NumCores-1:0]                                     stream_active;
+  logic              [     NumCores-1:0]                                     stream_beat_valid;
+  logic              [     NumCores-1:0][      PairWidth-1:0]                stream_beat_pair;
+  srr_word_t         [     NumCores-1:0][                1:0]                stream_beat_value;
+  logic              [     NumCores-1:0][                1:0]                stream_copy_valid;
+  code_t             [     NumCores-1:0][                1:0]                stream_copy_code;
+  logic              [     NumCores-1:0]                                     stream_restart;
+  srr_addr_t         [     NumCores-1:0]                                     stream_restart_pc;
+  logic              [     NumCores-1:0][                1:0]                stream_writeback_valid;
+  logic              [     NumCores-1:0][                1:0][PairWidth-1:0] stream_writeback_pair;
+  logic              [     NumCores-1:0][                1:0]                stream_writeback_slot;
+  code_t             [     NumCores-1:0][                1:0]                stream_writeback_code;
+  srr_error_t        [     NumCores-1:0]                                     stream_error;
+
+  // Lockstep copy of file 0 into file 1
+  logic                                                                      copy_active;
+  logic              [              1:0]                                     copy_valid;
+  logic              [              1:0]                                     copy_slot;
+
+  // Outputs
+  srr_restore_beat_t [     NumCores-1:0]                                     beat_next;
+  srr_restore_beat_t [     NumCores-1:0]                                     beat_q;
+  logic              [StaggerCycles-1:0]                                     stagger_restart_q;
+  srr_addr_t         [StaggerCycles-1:0]                                     stagger_restart_pc_q;
+  logic              [  NumContexts-1:0]                                     restore_done_q;
+  srr_error_t        [  NumContexts-1:0]                                     error_next;
+  srr_error_t        [  NumContexts-1:0]                                     error_q;
+
+  assign lockstep = cfg_i.mode == MODE_LOCKSTEP;
+
+  // Start the streams; in lockstep file 0 serves both cores and file 1 is refreshed from it
+  assign stream_start[0] = seq_checkpoint_restore_i[0];
+  assign stream_start[1] = seq_checkpoint_restore_i[1] && !lockstep;
+
+  // Boot every file of a started context with zeros and the boot address
+  assign file_boot[0] = seq_checkpoint_boot_i && seq_checkpoint_restore_i[0];
+  assign file_boot[1]    = seq_checkpoint_boot_i
+      && (lockstep ? seq_checkpoint_restore_i[0] : seq_checkpoint_restore_i[1]);
+  assign file_boot_pc[0] = cfg_i.boot_addr[0];
+  assign file_boot_pc[1] = lockstep ? cfg_i.boot_addr[0] : cfg_i.boot_addr[1];
+
+  // Scrub a file only while nothing else rewrites it
+  assign copy_active = lockstep && stream_active[0];
+  assign stream_scrub_enable[0] = file_initialized[0];
+  assign stream_scrub_enable[1] = file_initialized[1] && !copy_active;
+
+  // Copy each word restored from file 0 into the checkpoint slot of file 1
+  for (genvar port = 0; port < 2; port++) begin : g_copy
+    assign copy_valid[port] = lockstep && stream_copy_valid[0][port];
+    assign copy_slot[port]  = file_select[1][{stream_beat_pair[0], 1'(port)}];
+  end
+
+  assign file_writeback_valid[0] = stream_writeback_valid[0];
+  assign file_writeback_pair[0]  = stream_writeback_pair[0];
+  assign file_writeback_slot[0]  = stream_writeback_slot[0];
+  assign file_writeback_code[0]  = stream_writeback_code[0];
+
+  always_comb begin
+    if (|copy_valid) begin
+      file_writeback_valid[1] = copy_valid;
+      file_writeback_pair[1]  = {2{stream_beat_pair[0]}};
+      file_writeback_slot[1]  = copy_slot;
+      file_writeback_code[1]  = stream_copy_code[0];
+    end else begin
+      file_writeback_valid[1] = stream_writeback_valid[1];
+      file_writeback_pair[1]  = stream_writeback_pair[1];
+      file_writeback_slot[1]  = stream_writeback_slot[1];
+      file_writeback_code[1]  = stream_writeback_code[1];
+    end
+  end
+
+  // Files and streams
+  for (genvar file = 0; file < NumCores; file++) begin : g_file
+    srr_checkpoint_file u_file (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .commit_i         (commit_aligned_i[file]),
+        .vp_i             (seq_checkpoint_vp_i[file]),
+        .discard_i        (seq_checkpoint_discard_i[file]),
+        .boot_i           (file_boot[file]),
+        .boot_pc_i        (file_boot_pc[file]),
+        .writeback_valid_i(file_writeback_valid[file]),
+        .writeback_pair_i (file_writeback_pair[file]),
+        .writeback_slot_i (file_writeback_slot[file]),
+        .writeback_code_i (file_writeback_code[file]),
+        .read_pair_i      (stream_file_read_pair[file]),
+        .read_slot_i      (stream_file_read_slot[file]),
+        .read_code_o      (file_stream_read_code[file]),
+        .select_o         (file_select[file]),
+        .dirty_o          (file_dirty[file]),
+        .slot_write_o     (file_slot_write[file]),
+        .initialized_o    (file_initialized[file])
+    );
+
+    srr_checkpoint_stream #(
+        .FileIndex(1'(file))
+    ) u_stream (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .start_i          (stream_start[file]),
+        .scrub_enable_i   (stream_scrub_enable[file]),
+        .select_i         (file_select[file]),
+        .dirty_i          (file_dirty[file]),
+        .slot_write_i     (file_slot_write[file]),
+        .read_pair_o      (stream_file_read_pair[file]),
+        .read_slot_o      (stream_file_read_slot[file]),
+        .read_code_i      (file_stream_read_code[file]),
+        .active_o         (stream_active[file]),
+        .beat_valid_o     (stream_beat_valid[file]),
+        .beat_pair_o      (stream_beat_pair[file]),
+        .beat_value_o     (stream_beat_value[file]),
+        .beat_copy_valid_o(stream_copy_valid[file]),
+        .beat_code_o      (stream_copy_code[file]),
+        .restart_o        (stream_restart[file]),
+        .restart_pc_o     (stream_restart_pc[file]),
+        .writeback_valid_o(stream_writeback_valid[file]),
+        .writeback_pair_o (stream_writeback_pair[file]),
+        .writeback_slot_o (stream_writeback_slot[file]),
+        .writeback_code_o (stream_writeback_code[file]),
+        .error_o          (stream_error[file])
+    );
+  end
+
+  // Form the beats; in lockstep core 1 takes the beats of file 0
+  for (genvar core = 0; core < NumCores; core++) begin : g_beat
+    localparam int unsigned Source = core;
+
+    always_comb begin
+      logic source;
+      source                       = lockstep ? 1'b0 : 1'(Source);
+      beat_next[core]              = '0;
+      beat_next[core].beat_valid   = stream_beat_valid[source];
+      beat_next[core].beat_index_a = {stream_beat_pair[source], 1'b0};
+      beat_next[core].beat_value_a = stream_beat_value[source][0];
+      beat_next[core].beat_index_b = {stream_beat_pair[source], 1'b1};
+      beat_next[core].beat_value_b = stream_beat_value[source][1];
+      if (core == 0 || !lockstep) begin
+        beat_next[core].restart    = stream_restart[source];
+        beat_next[core].restart_pc = stream_restart_pc[source];
+      end else begin
+        beat_next[core].restart    = stagger_restart_q[StaggerCycles-1] && !stream_start[0];
+        beat_next[core].restart_pc = stagger_restart_pc_q[StaggerCycles-1];
+      end
+    end
+  end
+
+  // Delay core 1's restart in lockstep; a new start cancels it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stagger_restart_q    <= '0;
+      stagger_restart_pc_q <= '0;
+    end else begin
+      stagger_restart_q    <= {stagger_restart_q[StaggerCycles-2:0], stream_restart[0]};
+      stagger_restart_pc_q <= {stagger_restart_pc_q[StaggerCycles-2:0], stream_restart_pc[0]};
+      if (stream_start[0]) begin
+        stagger_restart_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_next;
+    end
+  end
+
+  // Report done with the restart of the context's last core
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_done_q <= '0;
+    end else begin
+      restore_done_q[0] <= lockstep ? beat_next[1].restart : beat_next[0].restart;
+      restore_done_q[1] <= !lockstep && beat_next[1].restart;
+    end
+  end
+
+  // Merge the errors of the files of each context, worst first
+  always_comb begin
+    error_next = '0;
+    if (lockstep) begin
+      if (stream_error[1].valid && (!stream_error[0].valid || (stream_error[1].uncorrectable
+                                    && !stream_error[0].uncorrectable))) begin
+        error_next[0] = stream_error[1];
+      end else begin
+        error_next[0] = stream_error[0];
+      end
+    end else begin
+      error_next = stream_error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else begin
+      error_q <= error_next;
+    end
+  end
+
+  // Only the mode and boot addresses of the configuration are used, and file 1 is never copied
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.interval, cfg_i.watermark, cfg_i.retry_limit, cfg_i.region,
+                           stream_active[1], stream_copy_valid[1], stream_copy_code[1]};
+
+  assign checkpoint_core_beat_o = beat_q;
+  assign checkpoint_seq_restore_done_o = restore_done_q;
+  assign checkpoint_seq_error_o = error_q;
+
+endmodule
