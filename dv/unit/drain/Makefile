@@ -1,0 +1,19 @@
+# Drain engine and memory port unit test
+
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/drain
+SEED  ?= 1
+DEPTH ?= 128
+
+# The restore record's abort field matches a C++ name, which Verilator renames safely
+VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD
+
+.PHONY: test
+test:
+	@echo "drain: building with JournalDepth $(DEPTH)"
+	@mkdir -p $(BUILD)/$(DEPTH)
+	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/drain/tb.f --top-module srr_drain_tb \
+	  -GJournalDepth=$(DEPTH) -Mdir $(BUILD)/$(DEPTH) -o srr_drain_tb >/dev/null
+	@echo "drain: running with seed $(SEED)"
+	$(BUILD)/$(DEPTH)/srr_drain_tb +seed=$(SEED) +verilator+seed+$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
+	grep -q "drain: PASS" $(BUILD)/$(DEPTH)/run.log

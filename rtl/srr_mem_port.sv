@@ -1,0 +1,97 @@
+// AXI4 memory port
+
+module srr_mem_port
+  import srr_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         forward_mem_ar_valid_i,
+    input  srr_axi_ax_t  forward_mem_ar_i,
+    output logic         mem_forward_ar_ready_o,
+    output logic         mem_forward_r_valid_o,
+    output srr_axi_r_t   mem_forward_r_o,
+    input  logic         forward_mem_r_ready_i,
+    input  logic         drain_mem_aw_valid_i,
+    input  srr_axi_ax_t  drain_mem_aw_i,
+    output logic         mem_drain_aw_ready_o,
+    input  logic         drain_mem_w_valid_i,
+    input  srr_axi_w_t   drain_mem_w_i,
+    output logic         mem_drain_w_ready_o,
+    output logic         mem_drain_b_valid_o,
+    output srr_axi_b_t   mem_drain_b_o,
+    input  logic         drain_mem_b_ready_i,
+    output srr_axi_req_t mem_axi_req_o,
+    input  srr_axi_rsp_t mem_axi_rsp_i
+);
+
+  // Write address
+  srr_mem_port_skid #(
+      .Width($bits(srr_axi_ax_t))
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (drain_mem_aw_valid_i),
+      .in_data_i  (drain_mem_aw_i),
+      .in_ready_o (mem_drain_aw_ready_o),
+      .out_valid_o(mem_axi_req_o.aw_valid),
+      .out_data_o (mem_axi_req_o.aw),
+      .out_ready_i(mem_axi_rsp_i.aw_ready)
+  );
+
+  // Write data
+  srr_mem_port_skid #(
+      .Width($bits(srr_axi_w_t))
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (drain_mem_w_valid_i),
+      .in_data_i  (drain_mem_w_i),
+      .in_ready_o (mem_drain_w_ready_o),
+      .out_valid_o(mem_axi_req_o.w_valid),
+      .out_data_o (mem_axi_req_o.w),
+      .out_ready_i(mem_axi_rsp_i.w_ready)
+  );
+
+  // Write response, every B belongs to the drain
+  srr_mem_port_skid #(
+      .Width($bits(srr_axi_b_t))
+  ) u_b_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mem_axi_rsp_i.b_valid),
+      .in_data_i  (mem_axi_rsp_i.b),
+      .in_ready_o (mem_axi_req_o.b_ready),
+      .out_valid_o(mem_drain_b_valid_o),
+      .out_data_o (mem_drain_b_o),
+      .out_ready_i(drain_mem_b_ready_i)
+  );
+
+  // Read address
+  srr_mem_port_skid #(
+      .Width($bits(srr_axi_ax_t))
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (forward_mem_ar_valid_i),
+      .in_data_i  (forward_mem_ar_i),
+      .in_ready_o (mem_forward_ar_ready_o),
+      .out_valid_o(mem_axi_req_o.ar_valid),
+      .out_data_o (mem_axi_req_o.ar),
+      .out_ready_i(mem_axi_rsp_i.ar_ready)
+  );
+
+  // Read data, every R belongs to forwarding
+  srr_mem_port_skid #(
+      .Width($bits(srr_axi_r_t))
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mem_axi_rsp_i.r_valid),
+      .in_data_i  (mem_axi_rsp_i.r),
+      .in_ready_o (mem_axi_req_o.r_ready),
+      .out_valid_o(mem_forward_r_valid_o),
+      .out_data_o (mem_forward_r_o),
+      .out_ready_i(forward_mem_r_ready_i)
+  );
+
+endmodule

@@ -1,0 +1,33 @@
+// Drain engine checker binding
+
+bind srr_drain srr_drain_checker u_drain_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .journal_rings_i  (journal_rings_i),
+    .read_valid_i     (drain_journal_read_valid_o),
+    .read_slot_i      (drain_journal_read_slot_o),
+    .read_grant_i     (journal_drain_read_grant_i),
+    .read_data_valid_i(journal_drain_read_data_valid_i),
+    .read_pipe_valid_i({read_pipe_code_q[1].valid, read_pipe_code_q[0].valid}),
+    .free_valid_i     (drain_journal_free_valid_o),
+    .free_count_i     (drain_journal_free_count_o),
+    .aw_valid_i       (drain_mem_aw_valid_o),
+    .aw_i             (drain_mem_aw_o),
+    .aw_ready_i       (mem_drain_aw_ready_i),
+    .w_valid_i        (drain_mem_w_valid_o),
+    .w_i              (drain_mem_w_o),
+    .w_ready_i        (mem_drain_w_ready_i),
+    .b_valid_i        (mem_drain_b_valid_i),
+    .b_i              (mem_drain_b_i),
+    .b_ready_i        (drain_mem_b_ready_o),
+    .stop_i           (seq_drain_stop_i),
+    .decode_double_i  (decode_double),
+    .issue_i          (issue),
+    .issue_device_i   (issue_transaction.device),
+    .issue_ring_i     (issue_ring),
+    .lane_ready_i     (lane_issue_ready),
+    .outstanding_i    (outstanding),
+    .b_ring_i         (b_transaction.ring),
+    .b_length_i       (b_transaction.length),
+    .fetched_i        ({g_lane[1].u_lane.fetched_q, g_lane[0].u_lane.fetched_q})
+);
