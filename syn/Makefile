@@ -1,0 +1,23 @@
+# Synthesis, timing and layout through the stock OpenROAD flow
+
+ROOT  ?= $(abspath ..)
+BUILD ?= $(ROOT)/build/syn
+NPROC ?= $(shell nproc)
+FLOW  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+         WORK_HOME=$(BUILD) NUM_CORES=$(NPROC)
+export TMPDIR := /tmp
+
+# Layout runs at the reduced journal depth from the same config and SDC
+LAYOUT_DEPTH ?= 32
+
+.PHONY: synth pnr
+
+synth:
+	@echo "synth: full-size design, JournalDepth=128"
+	$(FLOW) SRR_JOURNAL_DEPTH=128 synth
+	$(FLOW) SRR_JOURNAL_DEPTH=128 run RUN_SCRIPT=$(ROOT)/syn/timing.tcl > $(BUILD)/timing_slow.txt 2>&1
+	$(ROOT)/syn/synth_report.sh $(BUILD)
+
+pnr:
+	@echo "pnr: JournalDepth=$(LAYOUT_DEPTH)"
+	$(FLOW) SRR_JOURNAL_DEPTH=$(LAYOUT_DEPTH) FLOW_VARIANT=depth$(LAYOUT_DEPTH) finish
