@@ -3,7 +3,7 @@
 module srr_drain_lane
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = srr_pkg::JournalDepth,
+    parameter int unsigned JournalDepth = srr_pkg::JournalEntries,
     parameter int unsigned BeatDepth    = 8,
     parameter int unsigned Ring         = 0
 ) (

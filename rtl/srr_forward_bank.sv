@@ -3,7 +3,7 @@
 module srr_forward_bank
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = srr_pkg::JournalDepth,
+    parameter int unsigned JournalDepth = srr_pkg::JournalEntries,
     parameter int unsigned NumLoads = NumCores * LoadsPerCore,
     localparam int unsigned LoadWidth = $clog2(NumLoads),
     localparam int unsigned SlotIndexWidth = $clog2(JournalDepth)

@@ -3,7 +3,7 @@
 module srr_forward_select
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = srr_pkg::JournalDepth
+    parameter int unsigned JournalDepth = srr_pkg::JournalEntries
 ) (
     input  logic                         device_i,
     input  srr_strb_t                    lanes_i,

@@ -15,10 +15,8 @@ package srr_pkg;
   localparam int unsigned AxiIdWidth = 4;
 
   // Journal
-  localparam int unsigned JournalDepth = 128;
+  localparam int unsigned JournalEntries = 128;
   localparam int unsigned SlotWidth = 7;
-  localparam int unsigned BankRows = JournalDepth / NumBanks;
-  localparam int unsigned RowWidth = SlotWidth - 1;
   localparam int unsigned InflightDepth = 4;
   localparam int unsigned PortQueueDepth = 4;
   localparam int unsigned LoadsPerCore = 2;
@@ -52,7 +50,6 @@ package srr_pkg;
 
   // AXI response codes
   localparam logic [1:0] AxiRespOkay = 2'b00;
-  localparam logic [1:0] AxiRespExokay = 2'b01;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
 
@@ -129,13 +126,13 @@ package srr_pkg;
 
   // APB4
   typedef struct packed {
-    logic             psel;
-    logic             penable;
-    logic             pwrite;
-    logic [11:0]      paddr;
-    srr_word_t        pwdata;
-    srr_strb_t        pstrb;
-    logic [2:0]       pprot;
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [11:0] paddr;
+    srr_word_t   pwdata;
+    srr_strb_t   pstrb;
+    logic [2:0]  pprot;
   } srr_apb_req_t;
 
   typedef struct packed {
@@ -245,8 +242,8 @@ package srr_pkg;
   } srr_journal_info_t;
 
   typedef struct packed {
-    srr_journal_info_t              info;
-    logic [JournalCheckWidth-1:0]   check;
+    srr_journal_info_t            info;
+    logic [JournalCheckWidth-1:0] check;
   } srr_journal_code_t;
 
   // Decoder verdict
@@ -276,11 +273,11 @@ package srr_pkg;
 
   // Error report from a unit; validated names an error in validated data or state
   typedef struct packed {
-    logic                  valid;
-    srr_error_cause_e      cause;
-    logic                  validated;
-    logic                  uncorrectable;
-    srr_addr_t             addr;
+    logic                         valid;
+    srr_error_cause_e             cause;
+    logic                         validated;
+    logic                         uncorrectable;
+    srr_addr_t                    addr;
     logic [JournalCheckWidth-1:0] syndrome;
   } srr_error_t;
 
@@ -292,12 +289,12 @@ package srr_pkg;
 
   // Configuration from the register block
   typedef struct packed {
-    srr_mode_e                         mode;
-    logic [IntervalWidth-1:0]          interval;
-    logic [OccupancyWidth-1:0]         watermark;
-    logic [RetryWidth-1:0]             retry_limit;
-    srr_addr_t [NumCores-1:0]          boot_addr;
-    srr_region_t [NumRegions-1:0]      region;
+    srr_mode_e                    mode;
+    logic [IntervalWidth-1:0]     interval;
+    logic [OccupancyWidth-1:0]    watermark;
+    logic [RetryWidth-1:0]        retry_limit;
+    srr_addr_t [NumCores-1:0]     boot_addr;
+    srr_region_t [NumRegions-1:0] region;
   } srr_config_t;
 
   // Software commands, one-cycle pulses

@@ -1,4 +1,11 @@
 `verilator_config
 // The restore port's abort field keeps the name the core interface uses; Verilator renames the
 // C++ symbol it generates, so the clash with the C library's abort() is harmless
-lint_off -rule SYMRSVDWORD -file "*/rtl/srr_pkg.sv" -match "*abort*"
+lint_off -rule SYMRSVDWORD -file "*srr_pkg.sv" -match "*abort*"
+
+// The AXI response and burst codes are named in full for the testbench as well
+lint_off -rule UNUSEDPARAM -file "*srr_pkg.sv" -match "*AxiRespDecerr*"
+lint_off -rule UNUSEDPARAM -file "*srr_pkg.sv" -match "*AxiBurstFixed*"
+
+// Checkers sample the asynchronous reset in disable iff, which Verilator reports as a mixed use
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"

@@ -3,7 +3,7 @@
 module srr_drain_tb;
   import srr_pkg::*;
 
-  parameter int unsigned JournalDepth = srr_pkg::JournalDepth;
+  parameter int unsigned JournalDepth = srr_pkg::JournalEntries;
 
   // Testbench address map: bit 28 names the ring, bit 29 a device word
   localparam int unsigned RingBit = 28;
@@ -484,7 +484,7 @@ module srr_drain_tb;
 
   // The rate target holds for the full journal only; a smaller ring cannot hold eight bursts
   task automatic check_rate(string name);
-    if (JournalDepth < srr_pkg::JournalDepth) begin
+    if (JournalDepth < srr_pkg::JournalEntries) begin
       $display("[%0d] drain_tb: %s rate not checked at JournalDepth %0d", cycle, name,
                JournalDepth);
     end else if (beat_rate() < 0.9) begin

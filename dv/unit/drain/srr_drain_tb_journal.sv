@@ -3,7 +3,7 @@
 module srr_drain_tb_journal
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = srr_pkg::JournalDepth
+    parameter int unsigned JournalDepth = srr_pkg::JournalEntries
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
