@@ -1,0 +1,375 @@
+Registers
+=========
+
+The register block is an APB4 slave with a 12-bit address space and 32-bit registers. Every
+transfer whose setup phase comes after reset completes with no wait states, the first cycle
+after reset included. PREADY is low while the block is in reset, and a transfer that is already
+in its access phase when reset ends gets one wait state. You address registers by byte offset,
+and every offset is a multiple of 4. The C header ``sw/srr_regs.h`` gives the same offsets and
+fields.
+
+The block answers PSLVERR, and changes nothing, for any of the following transfers:
+
+* an address that is not in the map below, or an address with bits 1:0 not zero,
+* a write whose PSTRB is not ``4'b1111``,
+* a write to a read-only register (every RO register below, except the counters),
+* a write that the rules of the register break (an interval out of range, a configuration write
+  outside the configuration window, an illegal command).
+
+Reads never fail on a mapped address. PPROT is ignored. A read of a write-only field returns 0.
+
+Access types used in the tables:
+
+===== ===========================================================================
+Type  Meaning
+===== ===========================================================================
+RW    Read and write.
+RWC   Read and write, but only inside the configuration window (see below).
+RO    Read only. A write gets PSLVERR.
+W1C   Read, and write 1 to clear. Writing 0 has no effect.
+WP    Write-only pulse. The bit acts for one cycle and reads as 0.
+CNT   Read-only counter. A write of any value clears it to 0 (no PSLVERR).
+===== ===========================================================================
+
+Register map
+------------
+
+====== ==================== ====== ============ ================================================
+Offset Name                 Access Reset        Description
+====== ==================== ====== ============ ================================================
+0x000  ID                   RO     0x5352_0100  Block identifier and version
+0x004  CTRL                 RWC    0x0000_0000  Mode and self-test enable
+0x008  COMMAND              WP     0x0000_0000  Start, drain request, resume, force VP
+0x00C  STATUS               RO     0x0000_0000  Mode, context states, drained, escalated
+0x010  INTERVAL             RWC    0x0000_0100  Checkpoint interval in retired instructions
+0x014  WATERMARK            RW     0x0000_0060  Early-validation watermark in journal entries
+0x018  RETRY_LIMIT          RW     0x0000_0003  Rollbacks allowed per epoch
+0x01C  OCCUPANCY            RO     0x0000_0000  Journal entries in use now (both rings)
+0x020  BOOT_ADDR0           RW     0x0000_0000  Boot address of core 0
+0x024  BOOT_ADDR1           RW     0x0000_0000  Boot address of core 1
+0x040  REGION0_BASE         RWC    0x0000_0000  Device region 0, first page
+0x044  REGION0_SIZE         RWC    0x0000_0000  Device region 0, size in pages
+0x048  REGION1_BASE         RWC    0x0000_0000  Device region 1, first page
+0x04C  REGION1_SIZE         RWC    0x0000_0000  Device region 1, size in pages
+0x050  REGION2_BASE         RWC    0x0000_0000  Device region 2, first page
+0x054  REGION2_SIZE         RWC    0x0000_0000  Device region 2, size in pages
+0x058  REGION3_BASE         RWC    0x0000_0000  Device region 3, first page
+0x05C  REGION3_SIZE         RWC    0x0000_0000  Device region 3, size in pages
+0x080  ERR_INFO             RO/W1C 0x0000_0000  First logged error: valid, cause, context, syndrome
+0x084  ERR_ADDR             RO     0x0000_0000  First logged error: address
+0x088  ERR_COUNT            CNT    0x0000_0000  Cycles with at least one error reported
+0x090  IRQ_STATUS           W1C    0x0000_0000  Interrupt causes
+0x094  IRQ_ENABLE           RW     0x0000_0010  Interrupt enables
+0x100  ST_J_PATTERN0        RW     0x0000_0000  Journal-code self-test info bits 31:0
+0x104  ST_J_PATTERN1        RW     0x0000_0000  Journal-code self-test info bits 63:32
+0x108  ST_J_PATTERN2        RW     0x0000_0000  Journal-code self-test info bits 66:64
+0x10C  ST_J_FLIP            RW     0x0000_0000  Journal-code flip positions and enables
+0x110  ST_C_PATTERN         RW     0x0000_0000  Checkpoint-code self-test data
+0x114  ST_C_FLIP            RW     0x0000_0000  Checkpoint-code flip positions and enables
+0x118  ST_CMP_PATTERN       RW     0x0000_0000  Comparator self-test pattern
+0x11C  ST_CMP_FLIP          RW     0x0000_0000  Comparator flip position and enable
+0x140  ST_J_RESULT0..7      RO     0x0000_0000  Journal-code decoder results, 8 slots, stride 4
+0x160  ST_C_RESULT0..7      RO     0x0000_0000  Checkpoint-code decoder results, 8 slots, stride 4
+0x180  ST_CMP_RESULT        RO     0x0000_0000  Comparator result
+0x200  CNT_COMMIT0          CNT    0x0000_0000  Aligned commits of context 0
+0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
+0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
+0x214  CNT_VP_WATERMARK     CNT    0x0000_0000  VPs by the watermark trigger
+0x218  CNT_VP_DEVICE        CNT    0x0000_0000  VPs by a device load
+0x21C  CNT_VP_SYSTEM        CNT    0x0000_0000  VPs by a trap or SYSTEM commit
+0x220  CNT_VP_DRAIN         CNT    0x0000_0000  VPs by the drain handshake
+0x224  CNT_VP_FORCE         CNT    0x0000_0000  VPs forced by COMMAND.FORCE_VP
+0x244  CNT_RB_COMMIT        CNT    0x0000_0000  Rollbacks, commit mismatch (cause 1)
+0x248  CNT_RB_AXI           CNT    0x0000_0000  Rollbacks, AXI request mismatch (cause 2)
+0x24C  CNT_RB_PARITY        CNT    0x0000_0000  Rollbacks, core parity input (cause 3)
+0x250  CNT_RB_STORE         CNT    0x0000_0000  Rollbacks, pending-store check (cause 4)
+0x254  CNT_RB_JSINGLE       CNT    0x0000_0000  Rollbacks, single ECC error in open entry (cause 5)
+0x258  CNT_RB_JDOUBLE       CNT    0x0000_0000  Rollbacks, double ECC error in open entry (cause 6)
+0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag parity in open entry (cause 7)
+0x260  CNT_RB_CHECKPOINT    CNT    0x0000_0000  Rollbacks, checkpoint log ECC (cause 8)
+0x274  CNT_RB_REPLAY        CNT    0x0000_0000  Rollbacks, device replay mismatch (cause 13)
+0x280  CNT_CORRECTED        CNT    0x0000_0000  Cycles with a corrected error in validated data
+0x284  CNT_UNCORRECTABLE    CNT    0x0000_0000  Cycles with an uncorrectable error
+0x288  CNT_SLVERR           CNT    0x0000_0000  SLVERR or DECERR responses on drain writes
+0x28C  CNT_FULL_STALL0      CNT    0x0000_0000  Cycles core 0 was held for lack of journal space
+0x290  CNT_FULL_STALL1      CNT    0x0000_0000  Cycles core 1 was held for lack of journal space
+0x294  PEAK_OCCUPANCY       CNT    0x0000_0000  Highest journal occupancy seen
+====== ==================== ====== ============ ================================================
+
+Configuration window
+--------------------
+
+The mode, the interval and the device regions (the RWC registers) can only change while every
+core is halted. That is the case before the first START after reset, and while STATUS.DRAINED
+is 1. A write to an RWC register at any other time gets PSLVERR and leaves the register as it
+was, even if the written value equals the old one. WATERMARK, RETRY_LIMIT, BOOT_ADDR0/1, the
+interrupt enables and the self-test registers can be written at any time.
+
+A typical mode change therefore runs as follows: write COMMAND.DRAIN, wait until STATUS.DRAINED
+is 1 (or take the DRAINED interrupt), write CTRL, INTERVAL and the regions, then write
+COMMAND.RESUME.
+
+Control and status
+------------------
+
+**CTRL (0x004)**
+
+===== =========== ====== =====================================================================
+Bits  Field       Reset  Description
+===== =========== ====== =====================================================================
+0     MODE        0      0 lockstep, 1 split
+1     SELFTEST    0      1 puts the checkers in self-test (only before the first START)
+31:2  reserved    0      Write 0, read 0
+===== =========== ====== =====================================================================
+
+A write that sets SELFTEST after the first START gets PSLVERR. While SELFTEST is 1 the Hsiao
+decoders and the lockstep comparator take their inputs from the self-test registers, their
+verdicts are captured in the result registers, and no error from them reaches recovery.
+
+**COMMAND (0x008)**
+
+===== =========== =========================================================================
+Bit   Field       Legal when
+===== =========== =========================================================================
+0     START       Before the first START, with CTRL.SELFTEST at 0
+1     DRAIN       After START, not escalated, no drain request outstanding
+2     RESUME      STATUS.DRAINED is 1 and not escalated
+3     FORCE_VP    After START, not escalated, no drain request outstanding
+31:4  reserved    Write 0
+===== =========== =========================================================================
+
+A write must set exactly one bit. A write with no bit, more than one bit, a reserved bit, or a
+bit that is not legal at that moment gets PSLVERR and has no effect. A drain request is
+outstanding from the DRAIN write until the RESUME write.
+
+START loads every core of the mode with zeros in x1 to x31 and its boot address as PC, writes
+the same state into the checkpoint and lets the cores run. In lockstep both cores start at
+BOOT_ADDR0. DRAIN makes every context of the mode take a VP, halts its cores, and waits until
+the journal is empty and every drain write has its B response. STATUS.DRAINED then rises.
+RESUME restores every core from its checkpoint in the mode that CTRL.MODE now holds and
+restarts it. Entering lockstep restores both cores from the checkpoint of core 0. FORCE_VP
+raises the force trigger of every context of the mode. The trigger stays pending until that
+context takes its next VP, and a rollback does not clear it.
+
+**STATUS (0x00C)**
+
+====== ============ ======================================================================
+Bits   Field        Description
+====== ============ ======================================================================
+0      MODE         Mode in use (0 lockstep, 1 split)
+1      DRAINED      The drain handshake has completed and RESUME has not been written
+2      ESCALATED    Escalation happened; holds until reset, as does the reset request
+3      STARTED      START has been written since reset
+4      DRAIN_REQ    A drain request is outstanding
+10:8   CTX0_STATE   State of context 0
+14:12  CTX1_STATE   State of context 1 (HALTED in lockstep)
+31:15  reserved     Read 0
+====== ============ ======================================================================
+
+Context state codes:
+
+===== ============ ===================================================================
+Code  Name         Meaning
+===== ============ ===================================================================
+0     HALTED       Waiting for START after reset
+1     RUNNING      Cores of the context run
+2     ABORTING     Rollback started, waiting for the abort acknowledge
+3     RESTORING    Restore beats under way (boot, rollback or resume)
+4     DRAINING     Drain request seen, context halting or journal draining
+5     DRAINED      Context halted at a VP with its journal empty
+6     ESCALATED    Context stopped by escalation
+===== ============ ===================================================================
+
+Epoch parameters
+----------------
+
+**INTERVAL (0x010)**, bits 10:0. A VP is triggered when the number of aligned retired
+instructions of a context since its last VP reaches INTERVAL. Legal values are 16 to 1024. A
+write of any other value gets PSLVERR. Bits 31:11 read 0.
+
+**WATERMARK (0x014)**, bits 7:0. The watermark trigger of a context is raised when its ring
+holds at least WATERMARK entries (WATERMARK/2, rounded down, per ring in split mode) and its open
+epoch is not empty. Legal values are 1 to 128, other values get PSLVERR.
+
+**RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch RETRY_LIMIT times.
+The next error of that epoch escalates and is logged with cause 11 (retry limit). With 0 every
+error that would roll back escalates instead. A restart of the restore after an error during it
+counts as a retry too. A VP starts a new count.
+
+**OCCUPANCY (0x01C)**, bits 7:0, the number of occupied journal entries of both rings in the
+previous cycle.
+
+**BOOT_ADDR0/1 (0x020, 0x024)**, bits 31:2. Bits 1:0 read 0 and ignore writes. Each value is used
+at START only.
+
+Device regions
+--------------
+
+Region n covers the 4 KiB pages from REGIONn_BASE.PAGE to REGIONn_BASE.PAGE + REGIONn_SIZE.PAGES
+minus one. An address belongs to a device region when its page lies in any enabled region. A
+region with size 0 is off. You must keep BASE + SIZE at or below 2^20.
+
+============= ====== ========= ================================================================
+Register      Bits   Field     Description
+============= ====== ========= ================================================================
+REGIONn_BASE  31:12  PAGE      First page (address bits 31:12); bits 11:0 read 0
+REGIONn_SIZE  19:0   PAGES     Number of pages; 0 turns the region off; bits 31:20 read 0
+============= ====== ========= ================================================================
+
+Error log
+---------
+
+The log holds the first error reported since it was last cleared. It is filled from every
+error that the sequencer reports, whether it is corrected, rolled back, logged only or
+escalated. When several errors arrive in the same cycle, the log takes the one that escalates,
+else one that rolls back, else one of the others. Among equal ones context 0 comes first, and
+which unit's report is taken among those is not specified. An error that exceeds the retry
+limit is logged with cause 11, and an error inside the trap or SYSTEM window with cause 12,
+each with the address and syndrome of the original report.
+
+**ERR_INFO (0x080)**
+
+====== ============== ==========================================================================
+Bits   Field          Description
+====== ============== ==========================================================================
+3:0    CAUSE          Error cause code (table below)
+4      CONTEXT        Context that reported it
+5      VALIDATED      1 when the error was in validated data or state
+6      UNCORRECTABLE  1 when the error could not be corrected
+15:8   SYNDROME       Hsiao syndrome for ECC errors, 0 otherwise
+30:16  reserved       Read 0
+31     VALID          1 when the log holds an error. W1C: writing 1 clears the whole log and
+                      re-arms it. An error in the same cycle as the clear is logged.
+====== ============== ==========================================================================
+
+**ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
+journal and drain errors, the store address for a pending-store mismatch, and 0 where no address
+applies.
+
+**ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
+depend on the log being valid.
+
+Error cause codes:
+
+===== ====================== ==========================================================
+Code  Name                   Source
+===== ====================== ==========================================================
+1     COMMIT_MISMATCH        Lockstep commit compare
+2     AXI_MISMATCH           Lockstep AXI request compare
+3     PARITY                 Core parity input
+4     STORE_CHECK            Pending-store check
+5     JOURNAL_SINGLE         Journal ECC, single bit
+6     JOURNAL_DOUBLE         Journal ECC, double bit
+7     TAG_PARITY             Journal tag parity
+8     CHECKPOINT_ECC         Checkpoint ECC
+9     JOURNAL_STATE          Journal written and validated bits against the pointers
+10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write
+11    RETRY_LIMIT            Rollbacks of one epoch above RETRY_LIMIT
+12    SYSTEM_WINDOW          Error after a trap or SYSTEM commit, before its VP
+13    DEVICE_REPLAY          Re-executed device load does not match the replay entry
+===== ====================== ==========================================================
+
+Interrupts
+----------
+
+irq_o is high while any bit of IRQ_STATUS is set whose bit in IRQ_ENABLE is also set. A status
+bit is set by its event and cleared by writing 1 to it. When the event and the clear fall in the
+same cycle, the bit stays set.
+
+============ ====== ============ ==============================================================
+Bit          Status Enable       Event
+============ ====== ============ ==============================================================
+0 ROLLBACK   W1C    RW, reset 0  A context started a rollback
+1 CORRECTED  W1C    RW, reset 0  A corrected error in validated data
+2 DRAIN_ERR  W1C    RW, reset 0  SLVERR or DECERR on a drain write
+3 DRAINED    W1C    RW, reset 0  STATUS.DRAINED rose
+4 ESCALATION RO     RO, reads 1  Escalation; cannot be cleared or masked, holds until reset
+============ ====== ============ ==============================================================
+
+Bits 31:5 of both registers read 0.
+
+Self-test
+---------
+
+Self-test runs while CTRL.SELFTEST is 1, before the first START, with the cores halted and the
+journal empty. The block encodes the pattern of each code, flips the enabled bit positions of
+the code word, and feeds the result to every decoder instance of that code. The lockstep
+comparator gets the comparator pattern on one side and the same pattern with the chosen bit
+flipped on the other. Every decoder and the comparator report into their own result register.
+Results are captured in every cycle while CTRL.SELFTEST is 1 and hold while it is 0. Read them
+no earlier than 4 cycles after the access phase of the last write to a self-test register.
+
+Code word bit numbering, as used by the flip positions: the journal code word is the packed
+``srr_journal_code_t``, bits 7:0 check and bits 74:8 the 67 info bits (``srr_journal_info_t``:
+word address, mask, device flag, data, from the top). The checkpoint code word has bits 6:0 check
+and bits 38:7 data. The comparator record is the packed ``srr_commit_t`` (204 bits, bit 0 is the
+trap flag), and its bit i is comparator pattern bit i mod 32.
+
+============ ===== ====== =================================================================
+Register     Bits  Field  Description
+============ ===== ====== =================================================================
+ST_J_FLIP    6:0   POS0   First flipped bit (0 to 74)
+ST_J_FLIP    7     EN0    Flip POS0
+ST_J_FLIP    14:8  POS1   Second flipped bit (0 to 74)
+ST_J_FLIP    15    EN1    Flip POS1
+ST_C_FLIP    5:0   POS0   First flipped bit (0 to 38)
+ST_C_FLIP    7     EN0    Flip POS0
+ST_C_FLIP    13:8  POS1   Second flipped bit (0 to 38)
+ST_C_FLIP    15    EN1    Flip POS1
+ST_CMP_FLIP  7:0   POS    Flipped record bit (0 to 203)
+ST_CMP_FLIP  8     EN     Flip POS
+============ ===== ====== =================================================================
+
+A write of a position outside the code word or record gets PSLVERR. Positions equal to each
+other with both enables set flip that bit twice, so the word is sent clean. ST_J_PATTERN2 holds
+bits 2:0 only, and the unused upper bits of the flip registers read 0.
+
+Result registers (ST_J_RESULTk, ST_C_RESULTk):
+
+====== ============ =========================================================================
+Bits   Field        Description
+====== ============ =========================================================================
+1:0    CLASS        0 clean, 1 corrected, 2 double
+2      DATA_MATCH   The corrected info bits equal the pattern
+15:8   SYNDROME     Syndrome (bits 14:8 for the checkpoint code)
+====== ============ =========================================================================
+
+ST_CMP_RESULT bit 0 (MISMATCH) is 1 when the comparator reported a difference.
+
+Result slots and the decoder instances that feed them:
+
+==== ============================== =================================================
+Slot ST_J_RESULTk                   ST_C_RESULTk
+==== ============================== =================================================
+0    Forwarding, bank 0 read        Restore streamer, word a
+1    Forwarding, bank 1 read        Restore streamer, word b
+2    Drain read-out                 Scrubber, file 0
+3    Journal merge read             Scrubber, file 1
+4    Journal tag repair             not used
+5-7  not used                       not used
+==== ============================== =================================================
+
+A slot that is not used reads 0.
+
+Counters
+--------
+
+Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. A write of any value clears it.
+When a write and an event fall in the same cycle, the counter is cleared and that event is not
+counted.
+
+* CNT_COMMIT0/1 count valid aligned commit records of the context, re-executed ones included,
+  squashed ones not. In lockstep context 1 does not count.
+* CNT_VP_* count VPs of both contexts by trigger. When several triggers are pending at a VP,
+  the VP counts under the first of FORCE, DRAIN, SYSTEM, DEVICE, WATERMARK, INTERVAL. Two VPs
+  in one cycle with the same trigger add 2.
+* CNT_RB_* count rollbacks of both contexts by the cause code of the error that started them.
+  Every abort of the cores counts once. A restart of the restore after an error during it, which
+  needs no new abort, is not counted.
+* CNT_CORRECTED counts cycles with at least one corrected error in validated data (journal or
+  checkpoint).
+* CNT_UNCORRECTABLE counts cycles with at least one uncorrectable error in validated data.
+* CNT_SLVERR counts drain write responses with SLVERR or DECERR.
+* CNT_FULL_STALL0/1 count cycles in which the core's port had a write presented and refused it
+  only for lack of journal space.
+* PEAK_OCCUPANCY holds the highest value OCCUPANCY has taken since reset or its last clear.

@@ -1,0 +1,817 @@
+// Sequencer and register block unit testbench
+
+module srr_sequencer_tb;
+  import srr_pkg::*;
+
+  localparam int unsigned RestoreLatency = 2 + RestoreBeats;
+  localparam int unsigned AbortAckCycles = 2;
+  localparam int unsigned RecoveryBound = 48;
+
+  // Register offsets, written out from the register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegCommand = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegInterval = 12'h010;
+  localparam logic [11:0] RegWatermark = 12'h014;
+  localparam logic [11:0] RegRetryLimit = 12'h018;
+  localparam logic [11:0] RegBootAddr0 = 12'h020;
+  localparam logic [11:0] RegRegion0Base = 12'h040;
+  localparam logic [11:0] RegRegion0Size = 12'h044;
+  localparam logic [11:0] RegErrInfo = 12'h080;
+  localparam logic [11:0] RegErrAddr = 12'h084;
+  localparam logic [11:0] RegErrCount = 12'h088;
+  localparam logic [11:0] RegIrqStatus = 12'h090;
+  localparam logic [11:0] RegIrqEnable = 12'h094;
+  localparam logic [11:0] RegStJFlip = 12'h10C;
+  localparam logic [11:0] RegStCFlip = 12'h114;
+  localparam logic [11:0] RegStCmpFlip = 12'h11C;
+  localparam logic [11:0] RegCommit0 = 12'h200;
+  localparam logic [11:0] RegCommit1 = 12'h204;
+  localparam logic [11:0] RegVpInterval = 12'h210;
+  localparam logic [11:0] RegVpWatermark = 12'h214;
+  localparam logic [11:0] RegVpSystem = 12'h21C;
+  localparam logic [11:0] RegVpDrain = 12'h220;
+  localparam logic [11:0] RegVpForce = 12'h224;
+  localparam logic [11:0] RegRbParity = 12'h24C;
+  localparam logic [11:0] RegCorrected = 12'h280;
+  localparam logic [11:0] RegPeakOccupancy = 12'h294;
+
+  localparam logic [31:0] CommandStart = 32'h1;
+  localparam logic [31:0] CommandDrain = 32'h2;
+  localparam logic [31:0] CommandResume = 32'h4;
+  localparam logic [31:0] CommandForce = 32'h8;
+
+  logic                                 clk;
+  logic                                 rst_n;
+
+  // Register block and sequencer wiring
+  srr_apb_req_t                         apb_req;
+  srr_apb_rsp_t                         apb_rsp;
+  srr_config_t                          cfg;
+  srr_command_t                         command;
+  srr_commit_t     [      NumCores-1:0] commit_aligned;
+  logic            [   NumContexts-1:0] pending_empty;
+  logic            [      NumCores-1:0] queue_empty;
+  logic            [      NumCores-1:0] device_load;
+  logic            [   NumContexts-1:0] insert_idle;
+  logic            [   NumContexts-1:0] journal_decode_busy;
+  logic            [   NumContexts-1:0] watermark;
+  logic            [   NumContexts-1:0] journal_empty;
+  logic            [   NumContexts-1:0] forward_decode_busy;
+  logic            [   NumContexts-1:0] drain_idle;
+  srr_error_t      [   NumContexts-1:0] commit_error;
+  srr_error_t                           lockstep_error;
+  srr_error_t      [   NumContexts-1:0] journal_error;
+  srr_error_t      [   NumContexts-1:0] forward_error;
+  srr_error_t      [   NumContexts-1:0] drain_error;
+  srr_error_t      [   NumContexts-1:0] checkpoint_error;
+  logic            [      NumCores-1:0] core_halted;
+  logic            [   NumContexts-1:0] restore_done;
+  logic            [   NumContexts-1:0] validate;
+  logic            [   NumContexts-1:0] discard;
+  logic            [      NumCores-1:0] checkpoint_vp;
+  logic            [      NumCores-1:0] checkpoint_discard;
+  logic            [   NumContexts-1:0] restore;
+  logic                                 boot;
+  logic            [      NumCores-1:0] hold_writes;
+  logic            [      NumCores-1:0] port_squash;
+  logic            [      NumCores-1:0] device_go;
+  logic            [   NumContexts-1:0] forward_squash;
+  logic            [   NumContexts-1:0] commit_squash;
+  logic                                 drain_stop;
+  logic            [      NumCores-1:0] core_abort;
+  logic            [      NumCores-1:0] core_halt;
+  srr_ctx_state_e  [   NumContexts-1:0] ctx_state;
+  logic                                 drained;
+  logic                                 escalated;
+  srr_seq_events_t                      events;
+  srr_error_t                           log_error;
+  logic                                 log_context;
+  logic            [OccupancyWidth-1:0] occupancy;
+  logic            [      NumCores-1:0] full_stall;
+  logic                                 irq;
+  logic                                 reset_request;
+
+  // Stimulus
+  logic            [      NumCores-1:0] commit_enable;
+  logic            [      NumCores-1:0] commit_trap;
+  int unsigned                          passed;
+  int unsigned                          failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  srr_apb_regs u_apb_regs (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .apb_req_i              (apb_req),
+      .apb_rsp_o              (apb_rsp),
+      .cfg_o                  (cfg),
+      .apb_seq_command_o      (command),
+      .seq_apb_ctx_state_i    (ctx_state),
+      .seq_apb_drained_i      (drained),
+      .seq_apb_escalated_i    (escalated),
+      .seq_apb_events_i       (events),
+      .seq_apb_error_i        (log_error),
+      .seq_apb_error_context_i(log_context),
+      .journal_apb_occupancy_i(occupancy),
+      .port_apb_full_stall_i  (full_stall),
+      .irq_o                  (irq)
+  );
+
+  srr_sequencer u_sequencer (
+      .clk_i                        (clk),
+      .rst_ni                       (rst_n),
+      .cfg_i                        (cfg),
+      .apb_seq_command_i            (command),
+      .commit_aligned_i             (commit_aligned),
+      .commit_seq_pending_empty_i   (pending_empty),
+      .port_seq_queue_empty_i       (queue_empty),
+      .port_seq_device_load_i       (device_load),
+      .journal_seq_insert_idle_i    (insert_idle),
+      .journal_seq_decode_busy_i    (journal_decode_busy),
+      .journal_seq_watermark_i      (watermark),
+      .journal_seq_empty_i          (journal_empty),
+      .forward_seq_decode_busy_i    (forward_decode_busy),
+      .drain_seq_idle_i             (drain_idle),
+      .commit_seq_error_i           (commit_error),
+      .lockstep_seq_error_i         (lockstep_error),
+      .journal_seq_error_i          (journal_error),
+      .forward_seq_error_i          (forward_error),
+      .drain_seq_error_i            (drain_error),
+      .checkpoint_seq_error_i       (checkpoint_error),
+      .core_halted_i                (core_halted),
+      .checkpoint_seq_restore_done_i(restore_done),
+      .seq_journal_validate_o       (validate),
+      .seq_journal_discard_o        (discard),
+      .seq_checkpoint_vp_o          (checkpoint_vp),
+      .seq_checkpoint_discard_o     (checkpoint_discard),
+      .seq_checkpoint_restore_o     (restore),
+      .seq_checkpoint_boot_o        (boot),
+      .seq_port_hold_writes_o       (hold_writes),
+      .seq_port_squash_o            (port_squash),
+      .seq_port_device_go_o         (device_go),
+      .seq_forward_squash_o         (forward_squash),
+      .seq_commit_squash_o          (commit_squash),
+      .seq_drain_stop_o             (drain_stop),
+      .seq_core_abort_o             (core_abort),
+      .seq_core_halt_o              (core_halt),
+      .seq_apb_ctx_state_o          (ctx_state),
+      .seq_apb_drained_o            (drained),
+      .seq_apb_escalated_o          (escalated),
+      .seq_apb_events_o             (events),
+      .seq_apb_error_o              (log_error),
+      .seq_apb_error_context_o      (log_context),
+      .seq_reset_request_o          (reset_request)
+  );
+
+  // Core models: halt at the next boundary, acknowledge abort after two cycles, run on restart
+  logic [NumCores-1:0] core_restart;
+  logic [NumCores-1:0][1:0] abort_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_halted <= '1;
+      abort_age   <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (core_restart[core]) begin
+          core_halted[core] <= 1'b0;
+        end else if (core_abort[core]) begin
+          abort_age[core] <= abort_age[core] + 2'd1;
+          if (abort_age[core] == 2'(AbortAckCycles - 1)) begin
+            core_halted[core] <= 1'b1;
+          end
+        end else if (core_halt[core]) begin
+          core_halted[core] <= 1'b1;
+        end
+        if (!core_abort[core]) begin
+          abort_age[core] <= '0;
+        end
+      end
+    end
+  end
+
+  // Commit streams from running cores
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      automatic int ctx = (cfg.mode == MODE_LOCKSTEP) ? 0 : core;
+      commit_aligned[core] = '0;
+      commit_aligned[core].valid = commit_enable[core] && !core_halted[core] && !commit_squash[ctx];
+      commit_aligned[core].insn = commit_trap[core] ? 32'h0000_0073 : 32'h0000_0013;
+    end
+  end
+
+  // Checkpoint model: restart core 0 (and core 1 two cycles later in lockstep)
+  int restore_count[NumContexts];
+  logic [NumContexts-1:0] restore_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_busy <= '0;
+      for (int ctx = 0; ctx < NumContexts; ctx++) restore_count[ctx] <= 0;
+    end else begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (restore[ctx]) begin
+          restore_busy[ctx]  <= 1'b1;
+          restore_count[ctx] <= 0;
+        end else if (restore_busy[ctx]) begin
+          restore_count[ctx] <= restore_count[ctx] + 1;
+          if (restore_done[ctx]) restore_busy[ctx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    core_restart = '0;
+    restore_done = '0;
+    if (cfg.mode == MODE_LOCKSTEP) begin
+      core_restart[0] = restore_busy[0] && restore_count[0] == RestoreLatency;
+      core_restart[1] = restore_busy[0] && restore_count[0] == RestoreLatency + StaggerCycles;
+      restore_done[0] = core_restart[1];
+    end else begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        core_restart[ctx] = restore_busy[ctx] && restore_count[ctx] == RestoreLatency;
+        restore_done[ctx] = core_restart[ctx];
+      end
+    end
+  end
+
+  // Monitors
+  int vp_total[NumContexts];
+  int discard_total[NumContexts];
+  int last_error_cycle[NumContexts];
+  int last_done_cycle[NumContexts];
+  int cycle;
+
+  // Free-running cycle count for timing checks
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        vp_total[ctx] <= 0;
+        discard_total[ctx] <= 0;
+        last_done_cycle[ctx] <= 0;
+      end
+    end else begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (validate[ctx]) vp_total[ctx] <= vp_total[ctx] + 1;
+        if (discard[ctx]) discard_total[ctx] <= discard_total[ctx] + 1;
+        if (restore_done[ctx]) last_done_cycle[ctx] <= cycle;
+      end
+    end
+  end
+
+
+  // Checks
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  // APB master
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit slverr,
+                           input logic [3:0] strobe = 4'hF);
+    @(posedge clk);
+    #1;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr = addr;
+    apb_req.pwdata = data;
+    apb_req.pstrb = strobe;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    @(posedge clk);
+    slverr = apb_rsp.pslverr;
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output bit slverr);
+    @(posedge clk);
+    #1;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr = addr;
+    apb_req.pstrb = 4'h0;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    @(posedge clk);
+    data   = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic expect_write(input logic [11:0] addr, input logic [31:0] data, input bit error,
+                              input string what);
+    bit slverr;
+    apb_write(addr, data, slverr);
+    check(slverr == error, $sformatf(
+          "%s: write 0x%03h slverr %0d, expected %0d", what, addr, slverr, error));
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    bit slverr;
+    apb_read(addr, data, slverr);
+    check(!slverr && data == expected, $sformatf(
+          "%s: read 0x%03h = 0x%08h, expected 0x%08h", what, addr, data, expected));
+  endtask
+
+  task automatic read_register(input logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    apb_read(addr, data, slverr);
+    check(!slverr, $sformatf("read 0x%03h without error", addr));
+  endtask
+
+  // Pulse one error report of a context for one cycle
+  task automatic flag_error(input int ctx, input srr_error_cause_e cause, input bit validated,
+                            input bit uncorrectable);
+    @(negedge clk);
+    commit_error[ctx] = '{
+        valid: 1'b1,
+        cause: cause,
+        validated: validated,
+        uncorrectable: uncorrectable,
+        addr: 32'h100 + ctx,
+        syndrome: 8'h5A
+    };
+    last_error_cycle[ctx] = cycle;
+    @(negedge clk);
+    commit_error[ctx] = '0;
+  endtask
+
+  task automatic wait_state(input int ctx, input srr_ctx_state_e state, input int limit,
+                            input string what);
+    int waited = 0;
+    while (ctx_state[ctx] != state && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(ctx_state[ctx] == state, $sformatf(
+          "%s: context %0d reaches %s (now %s)", what, ctx, state.name(), ctx_state[ctx].name()));
+  endtask
+
+  task automatic reset_block();
+    rst_n = 1'b0;
+    apb_req = '0;
+    commit_enable = '0;
+    commit_trap = '0;
+    pending_empty = '1;
+    queue_empty = '1;
+    device_load = '0;
+    insert_idle = '1;
+    journal_decode_busy = '0;
+    watermark = '0;
+    journal_empty = '1;
+    forward_decode_busy = '0;
+    drain_idle = '1;
+    commit_error = '0;
+    lockstep_error = '0;
+    journal_error = '0;
+    forward_error = '0;
+    drain_error = '0;
+    checkpoint_error = '0;
+    occupancy = '0;
+    full_stall = '0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic start_cores(input bit split);
+    logic [31:0] status;
+    if (split) expect_write(RegCtrl, 32'h1, 1'b0, "select split mode");
+    expect_write(RegCommand, CommandStart, 1'b0, "start");
+    wait_state(0, CTX_RUNNING, 40, "boot");
+    if (split) wait_state(1, CTX_RUNNING, 40, "boot");
+    read_register(RegStatus, status);
+    check(status[3], "status shows started");
+  endtask
+
+  // Register map: reset values and access rules
+  task automatic test_registers();
+    logic [31:0] data;
+    bit slverr;
+    $display("test: registers");
+    reset_block();
+    expect_read(RegId, 32'h5352_0100, "identifier");
+    expect_read(RegInterval, 32'd256, "interval reset");
+    expect_read(RegWatermark, 32'd96, "watermark reset");
+    expect_read(RegRetryLimit, 32'd3, "retry limit reset");
+    expect_read(RegIrqEnable, 32'h10, "escalation enable always set");
+    expect_read(RegStatus, 32'h0, "status reset");
+    apb_read(12'h030, data, slverr);
+    check(slverr, "unmapped read fails");
+    apb_read(12'h011, data, slverr);
+    check(slverr, "unaligned read fails");
+    expect_write(RegId, 32'h0, 1'b1, "identifier is read only");
+    expect_write(RegInterval, 32'd15, 1'b1, "interval below range");
+    expect_write(RegInterval, 32'd1025, 1'b1, "interval above range");
+    expect_write(RegInterval, 32'd16, 1'b0, "interval at minimum");
+    expect_read(RegInterval, 32'd16, "interval written");
+    expect_write(RegInterval, 32'd1024, 1'b0, "interval at maximum");
+    expect_write(RegWatermark, 32'd0, 1'b1, "watermark zero");
+    expect_write(RegWatermark, 32'd129, 1'b1, "watermark above journal");
+    expect_write(RegBootAddr0, 32'h8000_0003, 1'b0, "boot address");
+    expect_read(RegBootAddr0, 32'h8000_0000, "boot address low bits");
+    expect_write(RegRegion0Base, 32'h4000_0ABC, 1'b0, "region base");
+    expect_read(RegRegion0Base, 32'h4000_0000, "region base page");
+    expect_write(RegRegion0Size, 32'hFFFF_FFFF, 1'b0, "region size");
+    expect_read(RegRegion0Size, 32'h000F_FFFF, "region size bits");
+    expect_write(RegStJFlip, 32'h0000_4B4A, 1'b1, "journal flip past the code word");
+    expect_write(RegStJFlip, 32'h0000_CA80, 1'b0, "journal flip in range");
+    expect_read(RegStJFlip, 32'h0000_CA80, "journal flip reads back");
+    expect_write(RegStCFlip, 32'h0000_0027, 1'b1, "checkpoint flip past the code word");
+    expect_write(RegStCmpFlip, 32'h0000_01CC, 1'b1, "comparator flip past the record");
+    expect_write(RegStCmpFlip, 32'h0000_01CB, 1'b0, "comparator flip at last record bit");
+    expect_write(RegCommand, 32'h3, 1'b1, "two commands at once");
+    expect_write(RegCommand, CommandResume, 1'b1, "resume before start");
+    expect_write(RegCommand, CommandForce, 1'b1, "force before start");
+    expect_write(RegCtrl, 32'h2, 1'b0, "self-test enable before start");
+    expect_write(RegCommand, CommandStart, 1'b1, "start with self-test on");
+    expect_write(RegCtrl, 32'h0, 1'b0, "self-test off");
+    expect_write(RegInterval, 32'd64, 1'b0, "interval before start");
+    start_cores(1'b0);
+    expect_write(RegInterval, 32'd32, 1'b1, "interval while running");
+    expect_write(RegCtrl, 32'h1, 1'b1, "mode while running");
+    expect_write(RegRegion0Size, 32'h1, 1'b1, "region while running");
+    expect_write(RegWatermark, 32'd64, 1'b0, "watermark while running");
+    expect_write(RegCommand, CommandStart, 1'b1, "second start");
+    expect_read(RegInterval, 32'd64, "interval kept");
+    apb_write(RegRetryLimit, 32'd2, slverr, 4'h1);
+    check(slverr, "partial strobes refused");
+    expect_read(RegRetryLimit, 32'd3, "retry limit unchanged");
+  endtask
+
+  // A register access in the first cycle after reset, and a reset in mid-operation
+  task automatic test_reset_access();
+    logic [31:0] data;
+    bit slverr;
+    $display("test: access right after reset");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(5);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    check(core_halt == 2'b11 && ctx_state[0] == CTX_HALTED, "reset halts the cores");
+    check(!apb_rsp.pready, "PREADY low in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_read(RegId, data, slverr);
+    check(!slverr && data == 32'h5352_0100, $sformatf("first read after reset 0x%08h", data));
+    expect_read(RegStatus, 32'h0, "status after reset");
+    expect_read(RegCommit0, 32'h0, "counters cleared by reset");
+    commit_enable = '0;
+  endtask
+
+  // Interval trigger counts aligned commits, the VP cycle's commit included
+  task automatic test_interval();
+    logic [31:0] data;
+    int vp_before;
+    int commits;
+    $display("test: interval VP");
+    reset_block();
+    expect_write(RegInterval, 32'd20, 1'b0, "interval 20");
+    start_cores(1'b0);
+    vp_before = vp_total[0];
+    commits   = 0;
+    @(negedge clk);
+    commit_enable = 2'b11;
+    while (vp_total[0] == vp_before && commits < 100) begin
+      @(negedge clk);
+      commits++;
+    end
+    commit_enable = '0;
+    check(commits == 20, $sformatf("first interval VP after %0d commits, expected 20", commits));
+    wait_cycles(3);
+    read_register(RegVpInterval, data);
+    check(data == 1, $sformatf("interval VP counter %0d, expected 1", data));
+    read_register(RegCommit0, data);
+    check(data == 20, $sformatf("commit counter %0d, expected 20", data));
+    read_register(RegCommit1, data);
+    check(data == 0, "context 1 commits not counted in lockstep");
+    expect_write(RegCommit0, 32'h0, 1'b0, "clear commit counter");
+    expect_read(RegCommit0, 32'h0, "commit counter cleared");
+  endtask
+
+  // A trigger held off by the conditions raises the write hold after 8 cycles
+  task automatic test_deferral();
+    int waited;
+    logic [31:0] data;
+    $display("test: deferral hold");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    pending_empty[0] = 1'b0;
+    watermark[0] = 1'b1;
+    waited = 0;
+    while (!hold_writes[0] && waited < 30) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited == DeferralCycles, $sformatf(
+          "hold after %0d cycles, expected %0d", waited, DeferralCycles));
+    check(vp_total[0] == 0, "no VP while a store is pending");
+    pending_empty[0] = 1'b1;
+    @(negedge clk);
+    check(vp_total[0] == 1, "VP when the conditions hold");
+    watermark[0] = 1'b0;
+    @(negedge clk);
+    check(!hold_writes[0], "hold released after the VP");
+    read_register(RegVpWatermark, data);
+    check(data == 1, "watermark VP counted");
+    expect_write(RegCommand, CommandForce, 1'b0, "force VP");
+    wait_cycles(3);
+    read_register(RegVpForce, data);
+    check(data == 1, "forced VP counted");
+  endtask
+
+  // Error in the VP cycle wins; rollback order and recovery time
+  task automatic test_rollback();
+    logic [31:0] data;
+    int discards;
+    int recovery;
+    $display("test: rollback");
+    reset_block();
+    expect_write(RegInterval, 32'd16, 1'b0, "interval 16");
+    expect_write(RegIrqEnable, 32'h1, 1'b0, "enable rollback interrupt");
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    repeat (15) @(negedge clk);
+
+    // The 16th commit arrives together with a parity error
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h0,
+        syndrome: 8'h0
+    };
+    last_error_cycle[0] = cycle;
+    discards = discard_total[0];
+    #1;
+    check(!validate[0], "no VP in the error cycle");
+    @(negedge clk);
+    commit_error[0] = '0;
+    commit_enable   = '0;
+    check(vp_total[0] == 0, "the error wins over the VP");
+    check(discard[0] && core_abort[0] && core_abort[1], "discard with abort after the error");
+    check(port_squash == 2'b11 && commit_squash[0] && forward_squash[0], "squash on");
+
+    // Core 0 restarts two cycles before the restore is done and must find its records accepted
+    while (!core_restart[0]) @(negedge clk);
+    check(!commit_squash[0], "commit records accepted when core 0 restarts");
+    @(negedge clk);
+    check(port_squash == 2'b10, "core 0's port leaves squash with its restart");
+    wait_state(0, CTX_RUNNING, 60, "rollback");
+    recovery = last_done_cycle[0] - last_error_cycle[0];
+    $display("  recovery from error flag to last restart: %0d cycles", recovery);
+    check(recovery <= RecoveryBound, $sformatf("recovery took %0d cycles", recovery));
+    check(discard_total[0] == discards + 1, "one discard");
+    check(port_squash == 2'b00 && !commit_squash[0], "squash released");
+    read_register(RegRbParity, data);
+    check(data == 1, "parity rollback counted");
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_PARITY && !data[4], "error log holds the parity error");
+    check(irq, "rollback interrupt raised");
+    expect_write(RegIrqStatus, 32'h1, 1'b0, "clear rollback interrupt");
+    check(!irq, "interrupt cleared");
+    expect_write(RegErrInfo, 32'h8000_0000, 1'b0, "clear error log");
+    expect_read(RegErrInfo, 32'h0, "error log cleared");
+  endtask
+
+  // An error during the restore restarts it without a new abort
+  task automatic test_restore_restart();
+    int discards;
+    int recovery;
+    $display("test: error during restore");
+    reset_block();
+    start_cores(1'b0);
+    discards = discard_total[0];
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_state(0, CTX_RESTORING, 10, "abort acknowledged");
+    wait_cycles(8);
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_cycles(1);
+    check(!core_abort[0], "no new abort");
+    check(ctx_state[0] == CTX_RESTORING, "still restoring");
+    wait_state(0, CTX_RUNNING, 60, "restart");
+    recovery = last_done_cycle[0] - last_error_cycle[0];
+    $display("  recovery from the second error flag: %0d cycles", recovery);
+    check(recovery <= RecoveryBound, $sformatf("recovery from latest error %0d cycles", recovery));
+    check(discard_total[0] == discards + 1, "a single discard");
+  endtask
+
+  // Retry limit and escalation
+  task automatic test_retry_limit();
+    logic [31:0] data;
+    $display("test: retry limit");
+    reset_block();
+    expect_write(RegRetryLimit, 32'd1, 1'b0, "retry limit 1");
+    start_cores(1'b0);
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_state(0, CTX_RUNNING, 60, "first rollback");
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_cycles(2);
+    check(escalated && reset_request && drain_stop, "second error of the epoch escalates");
+    check(core_halt == 2'b11 || core_abort == 2'b11, "cores stopped");
+    check(irq, "escalation interrupt");
+    read_register(RegErrInfo, data);
+    check(data[3:0] == ERR_PARITY, "log keeps the first error");
+    expect_write(RegIrqStatus, 32'h10, 1'b0, "escalation bit write");
+    check(irq, "escalation interrupt held");
+    expect_write(RegCommand, CommandForce, 1'b1, "no commands after escalation");
+  endtask
+
+  // An error after a SYSTEM commit, before its VP, escalates
+  task automatic test_system_window();
+    logic [31:0] data;
+    $display("test: trap window");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    pending_empty[0] = 1'b0;
+    commit_enable = 2'b01;
+    commit_trap = 2'b01;
+    @(negedge clk);
+    commit_enable = '0;
+    commit_trap   = '0;
+    check(vp_total[0] == 0, "no VP with a store pending");
+    wait_cycles(2);
+    check(core_halt[0], "core halted after the SYSTEM commit");
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_cycles(2);
+    check(escalated, "error in the trap window escalates");
+    read_register(RegErrInfo, data);
+    check(data[3:0] == ERR_SYSTEM_WINDOW, $sformatf("logged cause %0d", data[3:0]));
+  endtask
+
+  // A SYSTEM commit with the conditions met takes its VP at once; otherwise an exact VP
+  task automatic test_system_vp();
+    logic [31:0] data;
+    $display("test: SYSTEM VP");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b01;
+    commit_trap   = 2'b01;
+    @(negedge clk);
+    commit_enable = '0;
+    commit_trap   = '0;
+    check(vp_total[0] == 1, "VP in the SYSTEM commit cycle");
+    check(ctx_state[0] == CTX_RUNNING, "no halt needed");
+    @(negedge clk);
+    pending_empty[0] = 1'b0;
+    commit_enable = 2'b01;
+    commit_trap = 2'b01;
+    @(negedge clk);
+    commit_enable = '0;
+    commit_trap = '0;
+    pending_empty[0] = 1'b1;
+    wait_state(0, CTX_RESTORING, 30, "exact VP and restore");
+    wait_state(0, CTX_RUNNING, 30, "restart after the exact VP");
+    read_register(RegVpSystem, data);
+    check(data >= 2, $sformatf("system VPs %0d", data));
+  endtask
+
+  // Drain handshake, mode change and resume
+  task automatic test_drain();
+    logic [31:0] data;
+    $display("test: drain handshake");
+    reset_block();
+    expect_write(RegIrqEnable, 32'h8, 1'b0, "enable drained interrupt");
+    start_cores(1'b0);
+    @(negedge clk);
+    journal_empty[0] = 1'b0;
+    expect_write(RegCommand, CommandDrain, 1'b0, "drain request");
+    expect_write(RegCommand, CommandDrain, 1'b1, "second drain request");
+    wait_cycles(12);
+    check(ctx_state[0] == CTX_DRAINING, "draining while the journal holds entries");
+    expect_write(RegCtrl, 32'h1, 1'b1, "mode change before drained");
+    journal_empty[0] = 1'b1;
+    wait_state(0, CTX_DRAINED, 20, "drained");
+    read_register(RegStatus, data);
+    check(data[1], "status drained");
+    check(irq, "drained interrupt");
+    read_register(RegVpDrain, data);
+    check(data == 1, "drain VP counted");
+    expect_write(RegCtrl, 32'h1, 1'b0, "split mode while drained");
+    expect_write(RegInterval, 32'd512, 1'b0, "interval while drained");
+    expect_write(RegCommand, CommandResume, 1'b0, "resume");
+    expect_write(RegInterval, 32'd128, 1'b1, "interval after resume");
+    wait_state(0, CTX_RUNNING, 40, "context 0 resumes");
+    wait_state(1, CTX_RUNNING, 40, "context 1 starts in split mode");
+    read_register(RegStatus, data);
+    check(!data[1] && data[0], "status running in split mode");
+  endtask
+
+  // Split mode keeps the contexts apart
+  task automatic test_split();
+    logic [31:0] data;
+    $display("test: split contexts");
+    reset_block();
+    expect_write(RegInterval, 32'd16, 1'b0, "interval 16");
+    start_cores(1'b1);
+    @(negedge clk);
+    commit_enable = 2'b10;
+    repeat (16) @(negedge clk);
+    commit_enable = '0;
+    check(vp_total[1] == 1 && vp_total[0] == 0, "only context 1 reaches its interval");
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_cycles(1);
+    check(core_abort == 2'b01 && port_squash == 2'b01, "only core 0 aborted");
+    check(ctx_state[1] == CTX_RUNNING, "context 1 keeps running");
+    wait_state(0, CTX_RUNNING, 60, "context 0 recovers");
+    read_register(RegCommit1, data);
+    check(data == 16, $sformatf("context 1 commits %0d", data));
+  endtask
+
+  // Corrected errors in validated data are logged only
+  task automatic test_corrected();
+    logic [31:0] data;
+    $display("test: corrected error");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    journal_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_JOURNAL_SINGLE,
+        validated: 1'b1,
+        uncorrectable: 1'b0,
+        addr: 32'h2000,
+        syndrome: 8'h13
+    };
+    occupancy = 8'd77;
+    @(negedge clk);
+    journal_error[0] = '0;
+    occupancy = 8'd3;
+    wait_cycles(3);
+    check(ctx_state[0] == CTX_RUNNING, "no rollback");
+    read_register(RegCorrected, data);
+    check(data == 1, "corrected error counted");
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_JOURNAL_SINGLE && data[5] && data[15:8] == 8'h13, $sformatf(
+          "log 0x%08h", data));
+    expect_read(RegErrAddr, 32'h2000, "logged address");
+    expect_read(RegErrCount, 32'h1, "error count");
+    expect_read(RegPeakOccupancy, 32'd77, "peak occupancy");
+  endtask
+
+  string test_name;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (test_name == "all" || test_name == "registers") test_registers();
+    if (test_name == "all" || test_name == "reset_access") test_reset_access();
+    if (test_name == "all" || test_name == "interval") test_interval();
+    if (test_name == "all" || test_name == "deferral") test_deferral();
+    if (test_name == "all" || test_name == "rollback") test_rollback();
+    if (test_name == "all" || test_name == "restore_restart") test_restore_restart();
+    if (test_name == "all" || test_name == "retry_limit") test_retry_limit();
+    if (test_name == "all" || test_name == "system_window") test_system_window();
+    if (test_name == "all" || test_name == "system_vp") test_system_vp();
+    if (test_name == "all" || test_name == "drain") test_drain();
+    if (test_name == "all" || test_name == "split") test_split();
+    if (test_name == "all" || test_name == "corrected") test_corrected();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

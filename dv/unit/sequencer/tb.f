@@ -1,0 +1,11 @@
+rtl/srr_pkg.sv
+rtl/srr_apb_counter.sv
+rtl/srr_apb_regs.sv
+rtl/srr_sequencer_error_merge.sv
+rtl/srr_sequencer_context.sv
+rtl/srr_sequencer.sv
+rtl/sva/srr_sequencer_checker.sv
+rtl/sva/srr_sequencer_bind.sv
+rtl/sva/srr_apb_regs_checker.sv
+rtl/sva/srr_apb_regs_bind.sv
+dv/unit/sequencer/srr_sequencer_tb.sv

@@ -1,0 +1,113 @@
+// Recovery sequencer assertions
+
+module srr_sequencer_checker
+  import srr_pkg::*;
+#(
+    parameter int unsigned RecoveryBound = 48
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   escalated_i,
+    input logic [NumContexts-1:0] vp_i,
+    input logic [NumContexts-1:0] error_i,
+    input logic [NumContexts-1:0] rollback_error_i,
+    input logic [NumContexts-1:0] queue_ready_i,
+    input logic [NumContexts-1:0] insert_idle_i,
+    input logic [NumContexts-1:0] decode_busy_i,
+    input logic [NumContexts-1:0] pending_empty_i,
+    input logic [NumContexts-1:0] discard_i,
+    input logic [NumContexts-1:0] abort_i,
+    input logic [NumContexts-1:0] squash_i,
+    input logic [NumContexts-1:0] restore_i,
+    input logic [NumContexts-1:0] restore_done_i,
+    input logic [NumContexts-1:0] cores_halted_i,
+    input logic [NumContexts-1:0] rollback_start_i
+);
+
+  localparam int unsigned AgeWidth = $clog2(RecoveryBound + 2);
+
+  logic [NumContexts-1:0]               restore_open_q;
+  logic [NumContexts-1:0]               recovering_q;
+  logic [NumContexts-1:0][AgeWidth-1:0] recovery_age_q;
+
+  // Track restores in flight and the age of the latest error of a recovery
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_open_q <= '0;
+      recovering_q   <= '0;
+      recovery_age_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
+        if (restore_i[ctx]) begin
+          restore_open_q[ctx] <= 1'b1;
+        end else if (restore_done_i[ctx]) begin
+          restore_open_q[ctx] <= 1'b0;
+        end
+
+        if (rollback_start_i[ctx]) begin
+          recovering_q[ctx] <= 1'b1;
+        end else if (restore_done_i[ctx] || escalated_i) begin
+          recovering_q[ctx] <= 1'b0;
+        end
+
+        if (rollback_start_i[ctx] || (recovering_q[ctx] && rollback_error_i[ctx])) begin
+          recovery_age_q[ctx] <= '0;
+        end else if (recovering_q[ctx] && recovery_age_q[ctx] != '1) begin
+          recovery_age_q[ctx] <= recovery_age_q[ctx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_context
+    // An error flagged in the VP cycle wins
+    vp_without_error :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) vp_i[ctx] |-> !error_i[ctx]);
+
+    // Every VP condition holds in the VP cycle
+    vp_conditions :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vp_i[ctx] |-> queue_ready_i[ctx] && insert_idle_i[ctx] && !decode_busy_i[ctx]
+                    && pending_empty_i[ctx]);
+
+    // Validate and discard never meet
+    vp_not_discard :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(vp_i[ctx] && discard_i[ctx]));
+
+    // No VP while the context is squashed or escalated
+    vp_not_squashed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vp_i[ctx] |-> !squash_i[ctx] && !escalated_i);
+
+    // Discard comes with the abort, after the registered error
+    discard_with_abort :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      discard_i[ctx] |-> abort_i[ctx] && squash_i[ctx]);
+
+    // A rollback start is followed by the discard in the next cycle
+    rollback_discards :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rollback_start_i[ctx] |=> discard_i[ctx]);
+
+    // A restore starts only with every core of the context halted
+    restore_when_halted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_i[ctx] |-> cores_halted_i[ctx] && !abort_i[ctx]);
+
+    // A restart ends only a restore that was started
+    restart_after_restore :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_done_i[ctx] |-> restore_open_q[ctx]);
+
+    // Abort holds until the cores acknowledge it
+    abort_until_halted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i[ctx] && !cores_halted_i[ctx] && !escalated_i |=> abort_i[ctx]);
+
+    // Recovery ends within the bound from the latest error
+    recovery_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recovering_q[ctx] |-> recovery_age_q[ctx] <= AgeWidth'(RecoveryBound));
+  end
+
+endmodule
