@@ -1,0 +1,24 @@
+# Store journal unit test
+
+ROOT   ?= $(abspath ../../..)
+BUILD  ?= $(ROOT)/build/unit/journal
+SEED   ?= 1
+CYCLES ?= 20000
+DEPTHS ?= 128 32
+JOBS   ?= $(shell nproc)
+
+# The restore record's abort field matches a C++ name, which Verilator renames safely. The
+# testbench flips tag flops to inject upsets, which Verilator reports as a second driver.
+VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN
+
+.PHONY: test
+test: $(addprefix run-,$(DEPTHS))
+
+run-%:
+	@echo "journal: building with JournalDepth=$*"
+	@mkdir -p $(BUILD)/depth$*
+	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/journal/tb.f --top-module srr_journal_tb \
+	  -GJournalDepth=$* -Mdir $(BUILD)/depth$* -o srr_journal_tb -j $(JOBS) >/dev/null
+	@echo "journal: running JournalDepth=$* with seed $(SEED)"
+	$(BUILD)/depth$*/srr_journal_tb +seed=$(SEED) +cycles=$(CYCLES) | tee $(BUILD)/depth$*/run.log
+	grep -q "journal: PASS" $(BUILD)/depth$*/run.log

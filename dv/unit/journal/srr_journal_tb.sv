@@ -1,0 +1,1403 @@
+// Store journal unit testbench
+
+module srr_journal_tb;
+  import srr_pkg::*;
+
+  parameter int unsigned JournalDepth = srr_pkg::JournalEntries;
+
+  localparam int unsigned DeviceWords = 3;
+  localparam int unsigned LookupDepth = 2;
+
+  typedef struct {
+    logic           write;
+    logic           device;
+    srr_word_addr_t word_addr;
+    srr_word_t      data;
+    srr_strb_t      strb;
+  } request_t;
+
+  typedef struct {
+    srr_load_lookup_t        lookup;
+    logic [JournalDepth-1:0] match;
+    logic                    ring;
+    srr_word_t               expected;
+  } load_t;
+
+  // Clock, reset and the device under test
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  srr_config_t                                 cfg;
+  logic              [      NumCores-1:0]      port_valid;
+  srr_mem_req_t      [      NumCores-1:0]      port_req;
+  logic              [      NumCores-1:0]      port_ready;
+  logic              [      NumCores-1:0]      store_space;
+  logic              [      NumCores-1:0]      store_reserve;
+  logic                                        lookup_valid;
+  srr_load_lookup_t                            lookup;
+  logic              [  JournalDepth-1:0]      lookup_match;
+  logic                                        lookup_ready;
+  logic              [      NumBanks-1:0]      forward_read_valid;
+  srr_slot_t         [      NumBanks-1:0]      forward_read_slot;
+  logic              [      NumBanks-1:0]      forward_read_grant;
+  logic              [      NumBanks-1:0]      forward_read_data_valid;
+  srr_journal_code_t [      NumBanks-1:0]      forward_read_code;
+  logic              [  JournalDepth-1:0]      slot_hold;
+  logic              [      NumBanks-1:0]      drain_read_valid;
+  srr_slot_t         [      NumBanks-1:0]      drain_read_slot;
+  logic              [      NumBanks-1:0]      drain_read_grant;
+  logic              [      NumBanks-1:0]      drain_read_data_valid;
+  srr_journal_code_t [      NumBanks-1:0]      drain_read_code;
+  logic              [   NumContexts-1:0]      free_valid;
+  logic              [   NumContexts-1:0][2:0] free_count;
+  srr_tag_t          [  JournalDepth-1:0]      tags;
+  srr_ring_t         [   NumContexts-1:0]      rings;
+  logic              [   NumContexts-1:0]      validate;
+  logic              [   NumContexts-1:0]      discard;
+  logic              [   NumContexts-1:0]      insert_idle;
+  logic              [   NumContexts-1:0]      decode_busy;
+  logic              [   NumContexts-1:0]      watermark;
+  logic              [   NumContexts-1:0]      empty;
+  srr_error_t        [   NumContexts-1:0]      errors;
+  logic              [OccupancyWidth-1:0]      occupancy;
+
+  srr_journal #(
+      .JournalDepth(JournalDepth)
+  ) dut (
+      .clk_i                            (clk),
+      .rst_ni                           (rst_n),
+      .cfg_i                            (cfg),
+      .port_journal_req_valid_i         (port_valid),
+      .port_journal_req_i               (port_req),
+      .journal_port_req_ready_o         (port_ready),
+      .journal_port_store_space_o       (store_space),
+      .port_journal_store_reserve_i     (store_reserve),
+      .journal_forward_lookup_valid_o   (lookup_valid),
+      .journal_forward_lookup_o         (lookup),
+      .journal_forward_lookup_match_o   (lookup_match),
+      .forward_journal_lookup_ready_i   (lookup_ready),
+      .forward_journal_read_valid_i     (forward_read_valid),
+      .forward_journal_read_slot_i      (forward_read_slot),
+      .journal_forward_read_grant_o     (forward_read_grant),
+      .journal_forward_read_data_valid_o(forward_read_data_valid),
+      .journal_forward_read_code_o      (forward_read_code),
+      .forward_journal_slot_hold_i      (slot_hold),
+      .drain_journal_read_valid_i       (drain_read_valid),
+      .drain_journal_read_slot_i        (drain_read_slot),
+      .journal_drain_read_grant_o       (drain_read_grant),
+      .journal_drain_read_data_valid_o  (drain_read_data_valid),
+      .journal_drain_read_code_o        (drain_read_code),
+      .drain_journal_free_valid_i       (free_valid),
+      .drain_journal_free_count_i       (free_count),
+      .journal_tags_o                   (tags),
+      .journal_rings_o                  (rings),
+      .seq_journal_validate_i           (validate),
+      .seq_journal_discard_i            (discard),
+      .journal_seq_insert_idle_o        (insert_idle),
+      .journal_seq_decode_busy_o        (decode_busy),
+      .journal_seq_watermark_o          (watermark),
+      .journal_seq_empty_o              (empty),
+      .journal_seq_error_o              (errors),
+      .journal_apb_occupancy_o          (occupancy)
+  );
+
+  // Reference model of the rings, indexed by ring position
+  logic model_written[NumContexts][JournalDepth];
+  logic model_validated[NumContexts][JournalDepth];
+  logic model_device[NumContexts][JournalDepth];
+  logic model_newer_open[NumContexts][JournalDepth];
+  logic model_newer_validated[NumContexts][JournalDepth];
+  srr_word_addr_t model_word_addr[NumContexts][JournalDepth];
+  srr_strb_t model_mask[NumContexts][JournalDepth];
+  srr_word_t model_data[NumContexts][JournalDepth];
+  int unsigned model_head[NumContexts];
+  int unsigned model_start[NumContexts];
+  int unsigned model_tail[NumContexts];
+  int unsigned model_count[NumContexts];
+  int unsigned model_validated_count[NumContexts];
+
+  // Program-order image of each ring, and the image at the last validation point
+  srr_word_t image_current[NumContexts][srr_word_addr_t];
+  srr_word_t image_validated[NumContexts][srr_word_addr_t];
+  srr_word_t memory[srr_word_addr_t];
+
+  // Port, forwarding, drain and sequencer stand-ins
+  request_t port_queue[NumCores][$];
+  int unsigned port_load_out[NumCores];
+  srr_word_t port_expected[NumCores][$];
+  srr_word_addr_t port_owed_words[NumCores][$];
+  srr_word_addr_t recent_words[NumContexts][$];
+  load_t lookup_queue[$];
+  load_t load;
+  logic load_busy;
+  logic load_squashed;
+  logic load_reading[NumBanks];
+  logic load_read_open[NumBanks];
+  int unsigned load_reads_left;
+  srr_word_t load_open_data;
+  srr_word_t load_newest_data;
+  srr_slot_t load_open_slot;
+  srr_slot_t load_newest_slot;
+  srr_strb_t load_open_lanes;
+  srr_strb_t load_newest_lanes;
+  srr_strb_t load_memory_lanes;
+  logic load_planned;
+  int unsigned load_delay;
+  logic noise_request[NumBanks];
+  logic noise_reading[NumBanks];
+  logic load_open_pending;
+  logic load_newest_pending;
+  int unsigned drain_position[NumContexts];
+  int unsigned drain_done[NumContexts];
+  logic drain_reading;
+  logic drain_noise_request[NumBanks];
+  logic drain_noise_reading[NumBanks];
+  logic drain_ring;
+  logic drain_bank;
+  int unsigned drain_wait;
+
+  // Run control and statistics
+  int unsigned seed;
+  int unsigned cycles;
+  int unsigned failures;
+  int unsigned stat_stores;
+  int unsigned stat_loads;
+  int unsigned stat_coalesced;
+  int unsigned stat_merge_reads;
+  int unsigned stat_loads_checked;
+  int unsigned stat_drained;
+  int unsigned stat_validates;
+  int unsigned stat_discards;
+  int unsigned stat_quiet_checks;
+  int unsigned stat_full_cycles;
+  int unsigned cover_wait_final;
+  int unsigned cover_base_used;
+  int unsigned cover_read_captured;
+  int unsigned cover_hold_block;
+  int unsigned cover_bypass;
+  int unsigned cover_table_full;
+  int unsigned cover_both_ports;
+  logic generating;
+  logic expect_errors;
+  logic watermark_checked;
+  logic [OccupancyWidth-1:0] previous_count[NumContexts];
+  logic [OccupancyWidth-1:0] previous_validated_count[NumContexts];
+  logic error_seen;
+  srr_error_t error_first;
+  logic skip_ring_checks;
+  logic directed_validate;
+  logic directed_discard;
+  request_t directed_queue[$];
+  srr_slot_t inject_slot;
+  event inject_parity;
+  logic trace;
+  logic allow_discard;
+  int unsigned validate_percent;
+  int unsigned store_percent;
+  int unsigned lookup_ready_percent;
+  int unsigned drain_percent;
+  int unsigned noise_percent;
+  int unsigned delay_percent;
+  int unsigned delay_length;
+  int unsigned load_percent;
+  logic relaxed;
+  logic partial_only;
+  int unsigned word_range;
+
+  // Handshakes seen just before the clock edge
+  logic [NumCores-1:0] seen_intake;
+  logic seen_lookup;
+  srr_load_lookup_t seen_lookup_load;
+  logic [JournalDepth-1:0] seen_lookup_match;
+  logic [NumBanks-1:0] seen_forward_grant;
+  logic [NumBanks-1:0] seen_drain_grant;
+
+  function automatic int unsigned ring_size();
+    return (cfg.mode == MODE_SPLIT) ? JournalDepth / NumBanks : JournalDepth;
+  endfunction
+
+  function automatic logic core_ring(int core);
+    return (cfg.mode == MODE_SPLIT) ? 1'(core) : 1'b0;
+  endfunction
+
+  function automatic srr_slot_t position_slot(logic ring, int unsigned position);
+    return srr_ring_slot(cfg.mode, ring, SlotWidth'(position));
+  endfunction
+
+  function automatic srr_word_t memory_word(srr_word_addr_t word_addr);
+    if (memory.exists(word_addr)) begin
+      return memory[word_addr];
+    end
+    return {word_addr[13:0], 2'b01, word_addr[15:0]} ^ 32'h5a5a_0000;
+  endfunction
+
+  function automatic srr_word_t image_word(logic ring, srr_word_addr_t word_addr);
+    if (image_current[ring].exists(word_addr)) begin
+      return image_current[ring][word_addr];
+    end
+    return memory_word(word_addr);
+  endfunction
+
+  function automatic srr_word_t merge_bytes(srr_word_t old_word, srr_word_t new_word,
+                                            srr_strb_t lanes);
+    srr_word_t result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[lane*8+:8] = lanes[lane] ? new_word[lane*8+:8] : old_word[lane*8+:8];
+    end
+    return result;
+  endfunction
+
+  // Syndrome from the code rows, independent of the design's decoder
+  function automatic logic [JournalCheckWidth-1:0] syndrome(srr_journal_code_t code);
+    logic [ JournalInfoWidth-1:0] info;
+    logic [JournalCheckWidth-1:0] result;
+    info = code.info;
+    for (int row = 0; row < int'(JournalCheckWidth); row++) begin
+      result[row] = code.check[row] ^ (^(info & srr_hsiao_pkg::HsiaoJournalRows[row]));
+    end
+    return result;
+  endfunction
+
+  task automatic fail(string message);
+    failures++;
+    if (failures <= 20) begin
+      $display("journal: ERROR at %0t: %s", $time, message);
+    end
+  endtask
+
+  // Apply the model events of one ring
+  task automatic model_validate(logic ring);
+    for (int position = 0; position < int'(JournalDepth); position++) begin
+      if (model_written[ring][position] && !model_validated[ring][position]) begin
+        model_validated[ring][position] = 1'b1;
+      end
+      model_newer_validated[ring][position] |= model_newer_open[ring][position];
+      model_newer_open[ring][position] = 1'b0;
+    end
+    model_start[ring] = model_tail[ring];
+    model_validated_count[ring] = model_count[ring];
+    image_validated[ring] = image_current[ring];
+    stat_validates++;
+  endtask
+
+  task automatic model_discard(logic ring);
+    for (int position = 0; position < int'(JournalDepth); position++) begin
+      if (model_written[ring][position] && !model_validated[ring][position]) begin
+        model_written[ring][position] = 1'b0;
+      end
+      model_newer_open[ring][position] = 1'b0;
+    end
+    model_tail[ring] = model_start[ring];
+    model_count[ring] = model_validated_count[ring];
+    image_current[ring] = image_validated[ring];
+    stat_discards++;
+  endtask
+
+  task automatic model_free(logic ring, int unsigned amount);
+    for (int index = 0; index < int'(amount); index++) begin
+      int unsigned position;
+      position = (model_head[ring] + index) % ring_size();
+      if (!model_written[ring][position] || !model_validated[ring][position]) begin
+        fail($sformatf("free of position %0d in ring %0d that is not validated", position, ring));
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        if (model_mask[ring][position][lane]) begin
+          srr_word_t word;
+          word = memory_word(model_word_addr[ring][position]);
+          word[lane*8+:8] = model_data[ring][position][lane*8+:8];
+          memory[model_word_addr[ring][position]] = word;
+        end
+      end
+      model_written[ring][position] = 1'b0;
+      model_validated[ring][position] = 1'b0;
+      model_newer_open[ring][position] = 1'b0;
+      model_newer_validated[ring][position] = 1'b0;
+    end
+    model_head[ring] = (model_head[ring] + amount) % ring_size();
+    model_count[ring] -= amount;
+    model_validated_count[ring] -= amount;
+    stat_drained += amount;
+  endtask
+
+  task automatic model_store(logic ring, request_t request);
+    int open_position;
+    open_position = -1;
+    for (int position = 0; position < int'(JournalDepth); position++) begin
+      if (model_written[ring][position] && !model_validated[ring][position] &&
+          model_word_addr[ring][position] == request.word_addr) begin
+        if (open_position >= 0) begin
+          fail($sformatf("model holds two open entries for word %h", request.word_addr));
+        end
+        open_position = position;
+      end
+    end
+
+    if (!request.device && open_position >= 0) begin
+      if ((model_mask[ring][open_position] & ~request.strb) != '0) begin
+        stat_merge_reads++;
+      end
+      model_mask[ring][open_position] |= request.strb;
+      model_data[ring][open_position] =
+          merge_bytes(model_data[ring][open_position], request.data, request.strb);
+      stat_coalesced++;
+    end else begin
+      int unsigned position;
+      position = model_tail[ring];
+      if (model_written[ring][position]) begin
+        fail($sformatf("model ring %0d overflows at position %0d", ring, position));
+      end
+      for (int other = 0; other < int'(JournalDepth); other++) begin
+        if (model_written[ring][other] && model_validated[ring][other] &&
+            model_word_addr[ring][other] == request.word_addr) begin
+          model_newer_open[ring][other] = 1'b1;
+        end
+      end
+      model_written[ring][position] = 1'b1;
+      model_validated[ring][position] = 1'b0;
+      model_device[ring][position] = request.device;
+      model_newer_open[ring][position] = 1'b0;
+      model_newer_validated[ring][position] = 1'b0;
+      model_word_addr[ring][position] = request.word_addr;
+      model_mask[ring][position] = request.strb;
+      model_data[ring][position] = merge_bytes('0, request.data, request.strb);
+      model_tail[ring] = (model_tail[ring] + 1) % ring_size();
+      model_count[ring]++;
+    end
+
+    if (!request.device) begin
+      image_current[ring][request.word_addr] =
+          merge_bytes(image_word(ring, request.word_addr), request.data, request.strb);
+    end
+    stat_stores++;
+  endtask
+
+  // Compare the tag array and pointers of a ring with the model
+  task automatic check_ring(logic ring);
+    int unsigned queued_stores;
+    if (rings[ring].head != SlotWidth'(model_head[ring]) ||
+        rings[ring].start != SlotWidth'(model_start[ring]) ||
+        rings[ring].tail != SlotWidth'(model_tail[ring]) ||
+        rings[ring].count != OccupancyWidth'(model_count[ring]) ||
+        rings[ring].validated_count != OccupancyWidth'(model_validated_count[ring])) begin
+      fail($sformatf(
+           "ring %0d pointers %0d/%0d/%0d count %0d/%0d, model %0d/%0d/%0d %0d/%0d",
+           ring,
+           rings[ring].head,
+           rings[ring].start,
+           rings[ring].tail,
+           rings[ring].count,
+           rings[ring].validated_count,
+           model_head[ring],
+           model_start[ring],
+           model_tail[ring],
+           model_count[ring],
+           model_validated_count[ring]
+           ));
+    end
+
+    for (int position = 0; position < int'(ring_size()); position++) begin
+      srr_tag_t tag;
+      tag = tags[position_slot(ring, position)];
+      if (tag.written != model_written[ring][position] ||
+          tag.validated != model_validated[ring][position]) begin
+        fail($sformatf(
+             "ring %0d position %0d flags w%0d v%0d, model w%0d v%0d",
+             ring,
+             position,
+             tag.written,
+             tag.validated,
+             model_written[ring][position],
+             model_validated[ring][position]
+             ));
+      end else if (tag.written && (tag.word_addr != model_word_addr[ring][position] ||
+                                   tag.mask != model_mask[ring][position] ||
+                                   tag.device != model_device[ring][position] ||
+                                   tag.newer_open != model_newer_open[ring][position] ||
+                                   tag.newer_validated != model_newer_validated[ring][position])) begin
+        fail($sformatf(
+             "ring %0d position %0d tag %h/%b/%0d/%0d%0d, model %h/%b/%0d/%0d%0d",
+             ring,
+             position,
+             tag.word_addr,
+             tag.mask,
+             tag.device,
+             tag.newer_open,
+             tag.newer_validated,
+             model_word_addr[ring][position],
+             model_mask[ring][position],
+             model_device[ring][position],
+             model_newer_open[ring][position],
+             model_newer_validated[ring][position]
+             ));
+      end
+    end
+
+    queued_stores = 0;
+    for (int core = 0; core < int'(NumCores); core++) begin
+      if (core_ring(core) == ring) begin
+        foreach (port_queue[core][index]) begin
+          if (port_queue[core][index].write) begin
+            queued_stores++;
+          end
+        end
+      end
+    end
+
+    for (int core = 0; core < int'(NumCores); core++) begin
+      if (core_ring(
+              core
+          ) == ring && store_space[core] != (model_count[ring] + queued_stores < ring_size())) begin
+        fail($sformatf(
+             "ring %0d space %0d with %0d entries and %0d reserved",
+             ring,
+             store_space[core],
+             model_count[ring],
+             queued_stores
+             ));
+      end
+    end
+
+    if (empty[ring] && (model_count[ring] != 0 || queued_stores != 0)) begin
+      fail($sformatf("ring %0d empty with %0d entries", ring, model_count[ring]));
+    end
+    stat_quiet_checks++;
+  endtask
+
+  function automatic int unsigned watermark_threshold();
+    return (cfg.mode == MODE_SPLIT) ? int'(cfg.watermark) / 2 : int'(cfg.watermark);
+  endfunction
+
+  // Tell whether a load of the word is still owed an answer
+  function automatic logic load_owed(int core, srr_word_addr_t word_addr);
+    foreach (port_queue[core][index]) begin
+      if (!port_queue[core][index].write && port_queue[core][index].word_addr == word_addr) begin
+        return 1'b1;
+      end
+    end
+    foreach (port_owed_words[core][index]) begin
+      if (port_owed_words[core][index] == word_addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic srr_strb_t random_lanes(logic full_allowed);
+    case ($urandom_range(
+        full_allowed ? 3 : 2, 1
+    ))
+      3: return 4'b1111;
+      2: return 4'b0011 << (2 * $urandom_range(1));
+      default: return 4'b0001 << $urandom_range(3);
+    endcase
+  endfunction
+
+  // Generate the next request of a core
+  task automatic generate_request(int core);
+    request_t request;
+    logic     ring;
+    int       kind;
+    ring = core_ring(core);
+    kind = $urandom_range(99);
+    request.data = $urandom();
+    if (port_queue[core].size() >= PortQueueDepth) begin
+      return;
+    end
+    if (kind < int'(store_percent)) begin
+      if (!store_space[core]) begin
+        return;
+      end
+      request.write = 1'b1;
+      request.device = 1'b0;
+      request.word_addr = srr_word_addr_t'(32'h400 * (ring + 1) + $urandom_range(word_range - 1));
+      request.strb = random_lanes(!partial_only);
+
+      // Keep words with loads in flight untouched when stores may pass loads
+      if (relaxed && load_owed(core, request.word_addr)) begin
+        return;
+      end
+
+      // Send an occasional device store, at most one open per word
+      if ($urandom_range(15) == 0) begin
+        srr_word_addr_t device_word;
+        logic           busy;
+        device_word = srr_word_addr_t'(32'h4000 + 32'h10 * ring + $urandom_range(DeviceWords - 1));
+        busy = 1'b0;
+        for (int position = 0; position < int'(JournalDepth); position++) begin
+          if (model_written[ring][position] && !model_validated[ring][position] &&
+              model_word_addr[ring][position] == device_word) begin
+            busy = 1'b1;
+          end
+        end
+        foreach (port_queue[core][index]) begin
+          if (port_queue[core][index].word_addr == device_word) begin
+            busy = 1'b1;
+          end
+        end
+        if (!busy) begin
+          request.device = 1'b1;
+          request.word_addr = device_word;
+          request.strb = 4'b1111;
+        end
+      end
+      store_reserve[core] = 1'b1;
+      if (!request.device) begin
+        recent_words[ring].push_back(request.word_addr);
+        if (recent_words[ring].size() > 8) begin
+          void'(recent_words[ring].pop_front());
+        end
+      end
+    end else if (kind < int'(store_percent) + int'(load_percent)) begin
+      request.write  = 1'b0;
+      request.device = 1'b0;
+      if (relaxed && recent_words[ring].size() != 0 && $urandom_range(3) != 0) begin
+        request.word_addr = recent_words[ring][$urandom_range(recent_words[ring].size()-1)];
+      end else begin
+        request.word_addr = srr_word_addr_t'(32'h400 * (ring + 1) + $urandom_range(word_range - 1));
+      end
+      request.strb = random_lanes(1'b1);
+    end else begin
+      return;
+    end
+    port_queue[core].push_back(request);
+  endtask
+
+  // Process the events of the cycle that has just ended
+  task automatic process_events();
+    // Discard first: the journal drops whatever the ring handed over in that cycle
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      if (discard[ring]) begin
+        model_discard(1'(ring));
+        for (int core = 0; core < int'(NumCores); core++) begin
+          if (core_ring(core) == 1'(ring)) begin
+            port_queue[core].delete();
+            port_expected[core].delete();
+            port_owed_words[core].delete();
+            port_load_out[core] = 0;
+            seen_intake[core]   = 1'b0;
+          end
+        end
+        for (int index = lookup_queue.size() - 1; index >= 0; index--) begin
+          if (lookup_queue[index].ring == 1'(ring)) begin
+            lookup_queue.delete(index);
+          end
+        end
+        if (seen_lookup && core_ring(int'(seen_lookup_load.core)) == 1'(ring)) begin
+          seen_lookup = 1'b0;
+        end
+        if (load_busy && load.ring == 1'(ring)) begin
+          // Abandon reads not yet granted; granted ones still return their data
+          load_squashed = 1'b1;
+          load_open_pending = 1'b0;
+          load_newest_pending = 1'b0;
+          load_reads_left = int'(load_reading[0]) + int'(load_reading[1]);
+        end
+      end
+    end
+
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      if (validate[ring]) begin
+        model_validate(1'(ring));
+      end
+      if (free_valid[ring]) begin
+        model_free(1'(ring), int'(free_count[ring]));
+        drain_done[ring] -= int'(free_count[ring]);
+      end
+    end
+
+    // Take the request the journal accepted
+    for (int core = 0; core < int'(NumCores); core++) begin
+      if (seen_intake[core]) begin
+        request_t request;
+        request = port_queue[core].pop_front();
+        if (trace) begin
+          $display("%0t intake core %0d write %0d word %h strb %b data %h", $time, core,
+                   request.write, request.word_addr, request.strb, request.data);
+        end
+        if (request.write) begin
+          model_store(core_ring(core), request);
+        end else begin
+          port_expected[core].push_back(image_word(core_ring(core), request.word_addr));
+          port_owed_words[core].push_back(request.word_addr);
+          port_load_out[core]++;
+          stat_loads++;
+        end
+      end
+    end
+
+    if (seen_lookup) begin
+      load_t entry;
+      if (trace) begin
+        $display("%0t lookup core %0d word %h", $time, seen_lookup_load.core,
+                 seen_lookup_load.word_addr);
+      end
+      entry.lookup = seen_lookup_load;
+      entry.match  = seen_lookup_match;
+      entry.ring   = core_ring(int'(seen_lookup_load.core));
+      if (port_expected[seen_lookup_load.core].size() == 0) begin
+        fail($sformatf(
+             "lookup of %h from core %0d without a load",
+             seen_lookup_load.word_addr,
+             seen_lookup_load.core
+             ));
+        entry.expected = '0;
+      end else begin
+        entry.expected = port_expected[seen_lookup_load.core].pop_front();
+      end
+      lookup_queue.push_back(entry);
+    end
+
+    // Collect read data
+    for (int bank = 0; bank < int'(NumBanks); bank++) begin
+      if (forward_read_data_valid[bank] && noise_reading[bank]) begin
+        noise_reading[bank] = 1'b0;
+      end else if (forward_read_data_valid[bank]) begin
+        if (!load_reading[bank]) begin
+          fail($sformatf("forwarding data on bank %0d without a read", bank));
+        end else begin
+          load_reading[bank] = 1'b0;
+          load_reads_left--;
+          check_code(forward_read_code[bank], "forwarding");
+          if (load_read_open[bank]) begin
+            load_open_data = forward_read_code[bank].info.data;
+          end else begin
+            load_newest_data = forward_read_code[bank].info.data;
+          end
+        end
+      end
+      if (seen_forward_grant[bank] && noise_request[bank]) begin
+        noise_reading[bank] = 1'b1;
+      end else if (seen_forward_grant[bank]) begin
+        load_reading[bank]   = 1'b1;
+        load_read_open[bank] = load_open_pending && load_open_slot[0] == 1'(bank);
+        if (load_read_open[bank]) begin
+          load_open_pending = 1'b0;
+        end else begin
+          load_newest_pending = 1'b0;
+        end
+      end
+      if (drain_read_data_valid[bank] && drain_noise_reading[bank]) begin
+        drain_noise_reading[bank] = 1'b0;
+      end else if (drain_read_data_valid[bank]) begin
+        drain_collect(drain_read_code[bank]);
+      end
+      if (seen_drain_grant[bank] && drain_noise_request[bank]) begin
+        drain_noise_reading[bank] = 1'b1;
+      end else if (seen_drain_grant[bank]) begin
+        drain_reading = 1'b1;
+        drain_wait = 2;
+      end
+    end
+  endtask
+
+  task automatic check_code(srr_journal_code_t code, string source);
+    if (syndrome(code) != '0) begin
+      fail($sformatf(
+           "%s code word for %h has syndrome %h", source, code.info.word_addr, syndrome(code)));
+    end
+  endtask
+
+  // Check one drained entry against the model
+  task automatic drain_collect(srr_journal_code_t code);
+    logic        ring;
+    int unsigned position;
+    srr_strb_t   mask;
+    ring = drain_ring;
+    position = drain_position[ring];
+    mask = model_mask[ring][position];
+    check_code(code, "drain");
+    if (!model_written[ring][position] || !model_validated[ring][position]) begin
+      fail($sformatf("drain read position %0d of ring %0d, not validated", position, ring));
+    end else if (code.info.word_addr != model_word_addr[ring][position] ||
+                 code.info.mask != mask || code.info.device != model_device[ring][position] ||
+                 merge_bytes(
+            '0, code.info.data, mask
+        ) != merge_bytes(
+            '0, model_data[ring][position], mask
+        )) begin
+      fail($sformatf(
+           "drain ring %0d position %0d: %h/%b/%0d data %h, model %h/%b/%0d data %h",
+           ring,
+           position,
+           code.info.word_addr,
+           code.info.mask,
+           code.info.device,
+           code.info.data,
+           model_word_addr[ring][position],
+           mask,
+           model_device[ring][position],
+           model_data[ring][position]
+           ));
+    end
+    drain_position[ring] = (position + 1) % ring_size();
+    drain_done[ring]++;
+    drain_reading = 1'b0;
+  endtask
+
+  // Plan and finish the load at the head of forwarding
+  task automatic forward_step();
+    logic      [JournalDepth-1:0] live;
+    logic      [JournalDepth-1:0] open_hit;
+    logic      [JournalDepth-1:0] newest_hit;
+    logic      [JournalDepth-1:0] older_hit;
+    srr_strb_t                    open_mask;
+    srr_strb_t                    newest_mask;
+    srr_strb_t                    older_mask;
+    srr_strb_t                    needed;
+
+    if (!load_busy && lookup_queue.size() != 0) begin
+      load = lookup_queue.pop_front();
+      load_busy = 1'b1;
+      load_squashed = 1'b0;
+      load_planned = 1'b0;
+    end
+    if (!load_busy) begin
+      return;
+    end
+
+    if (load_squashed && load_reads_left == 0 && !load_open_pending && !load_newest_pending) begin
+      load_busy = 1'b0;
+      return;
+    end
+
+    if (!load_planned && !load_squashed) begin
+      open_mask = '0;
+      newest_mask = '0;
+      older_mask = '0;
+      load_open_slot = '0;
+      load_newest_slot = '0;
+      for (int slot = 0; slot < int'(JournalDepth); slot++) begin
+        live[slot] = load.match[slot] && tags[slot].written;
+        open_hit[slot] = live[slot] && !tags[slot].validated;
+        newest_hit[slot] = live[slot] && tags[slot].validated && !tags[slot].newer_validated;
+        older_hit[slot] = live[slot] && tags[slot].validated && tags[slot].newer_validated;
+        if (open_hit[slot]) begin
+          open_mask |= tags[slot].mask;
+          load_open_slot = SlotWidth'(slot);
+        end
+        if (newest_hit[slot]) begin
+          newest_mask |= tags[slot].mask;
+          load_newest_slot = SlotWidth'(slot);
+        end
+        if (older_hit[slot]) begin
+          older_mask |= tags[slot].mask;
+        end
+      end
+      if ($countones(open_hit) > 1 || $countones(newest_hit) > 1) begin
+        fail($sformatf(
+             "load of %h matches %0d open and %0d newest validated entries",
+             load.lookup.word_addr,
+             $countones(
+                 open_hit
+             ),
+             $countones(
+                 newest_hit
+             )
+             ));
+      end
+      needed = load.lookup.lanes;
+      load_open_lanes = needed & ~load.lookup.inflight_lanes & open_mask;
+      load_newest_lanes = needed & ~load.lookup.inflight_lanes & ~open_mask & newest_mask;
+      load_memory_lanes = needed & ~load.lookup.inflight_lanes & ~open_mask & ~newest_mask;
+      if ((load_memory_lanes & older_mask) != '0) begin
+        return;
+      end
+      load_open_pending = load_open_lanes != '0;
+      load_newest_pending = load_newest_lanes != '0;
+      load_reads_left = int'(load_open_pending) + int'(load_newest_pending);
+      load_planned = 1'b1;
+      load_delay = ($urandom_range(99) < delay_percent) ? $urandom_range(delay_length, 1) : 0;
+    end
+
+    // Keep the slots held for a while before reading them
+    if (load_delay != 0) begin
+      load_delay--;
+      return;
+    end
+
+    if (load_planned && !load_squashed && load_reads_left == 0 && !load_open_pending &&
+        !load_newest_pending) begin
+      srr_word_t result;
+      result = memory_word(load.lookup.word_addr);
+      result = merge_bytes(result, load_newest_data, load_newest_lanes);
+      result = merge_bytes(result, load_open_data, load_open_lanes);
+      result = merge_bytes(result, load.lookup.inflight_data, load.lookup.inflight_lanes);
+      if (merge_bytes(
+              '0, result, load.lookup.lanes
+          ) != merge_bytes(
+              '0, load.expected, load.lookup.lanes
+          )) begin
+        fail($sformatf(
+             "load of %h lanes %b returned %h, expected %h (in flight %b, open %b, newest %b)",
+             load.lookup.word_addr,
+             load.lookup.lanes,
+             result,
+             load.expected,
+             load.lookup.inflight_lanes,
+             load_open_lanes,
+             load_newest_lanes
+             ));
+      end
+      stat_loads_checked++;
+      if (port_load_out[load.lookup.core] != 0) begin
+        port_load_out[load.lookup.core]--;
+        void'(port_owed_words[load.lookup.core].pop_front());
+      end
+      load_busy = 1'b0;
+    end
+  endtask
+
+  // Drive the inputs for the next cycle
+  task automatic drive_inputs();
+    port_valid = '0;
+    port_req = '0;
+    store_reserve = '0;
+    lookup_ready = 1'b0;
+    forward_read_valid = '0;
+    forward_read_slot = '0;
+    drain_read_valid = '0;
+    drain_read_slot = '0;
+    free_valid = '0;
+    free_count = '0;
+    validate = '0;
+    discard = '0;
+
+    // Sequencer
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      if (ring == 0 || cfg.mode == MODE_SPLIT) begin
+        if (directed_discard) begin
+          discard[ring] = 1'b1;
+        end else if (directed_validate) begin
+          validate[ring] = insert_idle[ring];
+        end else if (allow_discard && generating && $urandom_range(999) < 4) begin
+          discard[ring] = 1'b1;
+        end else if (insert_idle[ring] && $urandom_range(99) < validate_percent) begin
+          validate[ring] = 1'b1;
+        end
+      end
+    end
+
+    // Core ports
+    for (int core = 0; core < int'(NumCores); core++) begin
+      if (core == 0 || cfg.mode == MODE_SPLIT) begin
+        if (generating && !discard[core_ring(core)]) begin
+          generate_request(core);
+        end else if (core == 0 && directed_queue.size() != 0 && store_space[core] &&
+                     port_queue[core].size() < PortQueueDepth) begin
+          port_queue[core].push_back(directed_queue.pop_front());
+          store_reserve[core] = 1'b1;
+        end
+        if (port_queue[core].size() != 0 && $urandom_range(9) != 0) begin
+          request_t request;
+          request = port_queue[core][0];
+          if (!(request.write && port_load_out[core] != 0 && !relaxed)) begin
+            port_valid[core] = 1'b1;
+            port_req[core].write = request.write;
+            port_req[core].device = request.device;
+            port_req[core].word_addr = request.word_addr;
+            port_req[core].data = request.data;
+            port_req[core].strb = request.strb;
+          end
+        end
+      end
+    end
+
+    // Forwarding
+    lookup_ready = (lookup_queue.size() < LookupDepth) &&
+        ($urandom_range(99) < lookup_ready_percent);
+    slot_hold = '0;
+    foreach (lookup_queue[index]) begin
+      slot_hold |= lookup_queue[index].match;
+    end
+    if (load_busy && !load_squashed) begin
+      slot_hold |= load.match;
+    end
+    noise_request = '{default: 1'b0};
+    if (load_busy && load_planned && !load_squashed && load_delay == 0) begin
+      if (load_open_pending && !load_reading[load_open_slot[0]]) begin
+        forward_read_valid[load_open_slot[0]] = 1'b1;
+        forward_read_slot[load_open_slot[0]]  = load_open_slot;
+      end else if (load_newest_pending && !load_reading[load_newest_slot[0]]) begin
+        forward_read_valid[load_newest_slot[0]] = 1'b1;
+        forward_read_slot[load_newest_slot[0]]  = load_newest_slot;
+      end
+    end
+
+    // Read random rows to compete for the banks
+    for (int bank = 0; bank < int'(NumBanks); bank++) begin
+      if (!forward_read_valid[bank] && !load_reading[bank] && !noise_reading[bank] &&
+          $urandom_range(
+              99
+          ) < noise_percent) begin
+        noise_request[bank] = 1'b1;
+        forward_read_valid[bank] = 1'b1;
+        forward_read_slot[bank] =
+            SlotWidth'($urandom_range(JournalDepth / NumBanks - 1) * 2 + bank);
+      end
+    end
+
+    // Drain
+    if (drain_reading) begin
+      drain_read_valid = '0;
+    end else begin
+      logic [NumContexts-1:0] ready;
+      for (int ring = 0; ring < int'(NumContexts); ring++) begin
+        ready[ring] = (ring == 0 || cfg.mode == MODE_SPLIT) &&
+            drain_done[ring] < model_validated_count[ring];
+      end
+      if (ready != '0 && $urandom_range(99) < drain_percent) begin
+        srr_slot_t slot;
+        drain_ring = ready[drain_ring^1'b1] ? drain_ring ^ 1'b1 : drain_ring;
+        if (!ready[drain_ring]) begin
+          drain_ring = !drain_ring;
+        end
+        slot = position_slot(drain_ring, drain_position[drain_ring]);
+        drain_bank = slot[0];
+        drain_read_valid[drain_bank] = 1'b1;
+        drain_read_slot[drain_bank] = slot;
+      end
+    end
+    drain_noise_request = '{default: 1'b0};
+    for (int bank = 0; bank < int'(NumBanks); bank++) begin
+      if (!drain_read_valid[bank] && !(drain_reading && drain_bank == 1'(bank)) &&
+          !drain_noise_reading[bank] && $urandom_range(
+              199
+          ) < noise_percent) begin
+        drain_noise_request[bank] = 1'b1;
+        drain_read_valid[bank] = 1'b1;
+        drain_read_slot[bank] = SlotWidth'($urandom_range(JournalDepth / NumBanks - 1) * 2 + bank);
+      end
+    end
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      if (drain_done[ring] != 0 && !discard[ring] && $urandom_range(3) == 0) begin
+        free_valid[ring] = 1'b1;
+        free_count[ring] = 3'(drain_done[ring] > DrainBurstMax ? DrainBurstMax : drain_done[ring]);
+      end
+    end
+  endtask
+
+  // Check the quiet rings and the error outputs
+  task automatic check_state();
+    // The watermark follows the ring counts of the cycle before
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      if (watermark_checked && watermark[ring] !=
+          ((int'(previous_count[ring]) >= watermark_threshold()) &&
+           (previous_count[ring] != previous_validated_count[ring]))) begin
+        fail($sformatf(
+             "ring %0d watermark %0d after %0d entries", ring, watermark[ring], previous_count[ring]
+             ));
+      end
+      previous_count[ring] = rings[ring].count;
+      previous_validated_count[ring] = rings[ring].validated_count;
+    end
+    watermark_checked = 1'b1;
+
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      if (errors[ring].valid && !expect_errors) begin
+        fail($sformatf("ring %0d reports error cause %0d", ring, errors[ring].cause));
+      end
+      if (errors[ring].valid && ring == 0 && !error_seen) begin
+        error_seen  = 1'b1;
+        error_first = errors[ring];
+      end
+      if ((ring == 0 || cfg.mode == MODE_SPLIT) && insert_idle[ring] && !decode_busy[ring] &&
+          !skip_ring_checks) begin
+        check_ring(1'(ring));
+      end
+    end
+    if (model_count[0] + model_count[1] == ring_size() * (cfg.mode == MODE_SPLIT ? 2 : 1)) begin
+      stat_full_cycles++;
+    end
+  endtask
+
+  // Run one clock cycle of stimulus and checks
+  task automatic step();
+    @(negedge clk);
+    process_events();
+    check_state();
+    forward_step();
+    drive_inputs();
+    #1;
+    seen_intake = port_valid & port_ready;
+    seen_lookup = lookup_valid && lookup_ready;
+    seen_lookup_load = lookup;
+    seen_lookup_match = lookup_match;
+    seen_forward_grant = forward_read_grant;
+    seen_drain_grant = drain_read_grant;
+    sample_coverage();
+  endtask
+
+  // Count the pipeline situations the random traffic reached
+  task automatic sample_coverage();
+    if (dut.match_q.valid && dut.match_q.write && dut.use_base && !dut.base_ready) begin
+      cover_wait_final++;
+    end
+    if (dut.match_store_go && dut.use_base) begin
+      cover_base_used++;
+    end
+    if (dut.read_q.valid && !dut.read_move) begin
+      cover_read_captured++;
+    end
+    if (dut.match_q.valid && dut.match_q.write && dut.decide_allocate && !dut.decision_ready) begin
+      cover_hold_block++;
+    end
+    if (dut.select_move_write && dut.read_q.valid) begin
+      cover_bypass++;
+    end
+    if (dut.inflight_full && (port_valid & ~port_ready) != '0) begin
+      cover_table_full++;
+    end
+    if (port_valid == '1) begin
+      cover_both_ports++;
+    end
+  endtask
+
+  task automatic reset_model();
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      for (int position = 0; position < int'(JournalDepth); position++) begin
+        model_written[ring][position] = 1'b0;
+        model_validated[ring][position] = 1'b0;
+        model_device[ring][position] = 1'b0;
+        model_newer_open[ring][position] = 1'b0;
+        model_newer_validated[ring][position] = 1'b0;
+        model_word_addr[ring][position] = '0;
+        model_mask[ring][position] = '0;
+        model_data[ring][position] = '0;
+      end
+      model_head[ring] = 0;
+      model_start[ring] = 0;
+      model_tail[ring] = 0;
+      model_count[ring] = 0;
+      model_validated_count[ring] = 0;
+      drain_position[ring] = 0;
+      drain_done[ring] = 0;
+    end
+  endtask
+
+  // Let the journal run dry, then validate and drain everything
+  task automatic quiesce();
+    int unsigned guard;
+    generating = 1'b0;
+    guard = 0;
+    while ((port_queue[0].size() != 0 || port_queue[1].size() != 0 || load_busy ||
+            lookup_queue.size() != 0 || insert_idle != '1 || model_count[0] != 0 ||
+            model_count[1] != 0 || !empty[0] || !empty[1]) && guard < 20000) begin
+      step();
+      guard++;
+    end
+    if (guard >= 20000) begin
+      fail("journal did not drain");
+    end
+  endtask
+
+  task automatic set_traffic(int unsigned stores, int unsigned loads, int unsigned validates,
+                             int unsigned lookups, int unsigned drains, int unsigned words);
+    store_percent = stores;
+    load_percent = loads;
+    validate_percent = validates;
+    lookup_ready_percent = lookups;
+    drain_percent = drains;
+    word_range = words;
+    noise_percent = 0;
+    delay_percent = 0;
+    delay_length = 1;
+    relaxed = 1'b0;
+    partial_only = 1'b0;
+  endtask
+
+  task automatic run_phase(srr_mode_e mode, int unsigned length);
+    int unsigned guard;
+    string name;
+    name = (mode == MODE_SPLIT) ? "split" : "lockstep";
+    $display("journal: %s mode, %0d cycles", name, length);
+    if (cfg.mode != mode) begin
+      cfg.mode = mode;
+      for (int ring = 0; ring < int'(NumContexts); ring++) begin
+        drain_position[ring] = 0;
+        model_head[ring] = 0;
+        model_start[ring] = 0;
+        model_tail[ring] = 0;
+      end
+      step();
+    end
+    generating = 1'b1;
+    for (int cycle = 0; cycle < int'(length); cycle++) begin
+      step();
+    end
+    quiesce();
+    guard = 0;
+  endtask
+
+  // Flip the parity flop of one tag entry
+  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_inject
+    always @(inject_parity) begin
+      if (inject_slot == SlotWidth'(slot)) begin
+        dut.u_tags.g_fields[slot].parity_field_q = !dut.u_tags.g_fields[slot].parity_field_q;
+      end
+    end
+  end
+
+  task automatic flip_ram_bit(srr_slot_t slot, int unsigned bit_index);
+    if (slot[0]) begin
+      dut.g_bank[1].u_bank.u_ram.memory[int'(slot)/2][bit_index] =
+          !dut.g_bank[1].u_bank.u_ram.memory[int'(slot)/2][bit_index];
+    end else begin
+      dut.g_bank[0].u_bank.u_ram.memory[int'(slot)/2][bit_index] =
+          !dut.g_bank[0].u_bank.u_ram.memory[int'(slot)/2][bit_index];
+    end
+  endtask
+
+  task automatic send_store(srr_word_addr_t word_addr, srr_strb_t strb, srr_word_t data);
+    request_t request;
+    int unsigned guard;
+    request.write = 1'b1;
+    request.device = 1'b0;
+    request.word_addr = word_addr;
+    request.strb = strb;
+    request.data = data;
+    directed_queue.push_back(request);
+    guard = 0;
+    while ((directed_queue.size() != 0 || port_queue[0].size() != 0 || !insert_idle[0]) &&
+           guard < 200) begin
+      step();
+      guard++;
+    end
+    step();
+  endtask
+
+  task automatic pulse_sequencer(logic validate_ring, logic discard_ring);
+    directed_validate = validate_ring;
+    directed_discard  = discard_ring;
+    step();
+    directed_validate = 1'b0;
+    directed_discard  = 1'b0;
+    step();
+  endtask
+
+  // Wait for the error of ring 0 and compare it
+  task automatic expect_error(srr_error_cause_e cause, logic validated, srr_word_addr_t word_addr,
+                              string name);
+    int unsigned guard;
+    guard = 0;
+    while (!error_seen && guard < 20) begin
+      step();
+      guard++;
+    end
+    if (!error_seen) begin
+      fail($sformatf("%s: no error reported", name));
+    end else if (error_first.cause != cause || error_first.validated != validated ||
+                 error_first.addr != {word_addr, 2'b00}) begin
+      fail($sformatf(
+           "%s: cause %0d validated %0d addr %h, expected %0d %0d %h",
+           name,
+           error_first.cause,
+           error_first.validated,
+           error_first.addr,
+           cause,
+           validated,
+           {
+             word_addr, 2'b00
+           }
+           ));
+    end else begin
+      $display("journal: %s reported as %s", name, cause.name());
+    end
+    error_seen = 1'b0;
+  endtask
+
+  task automatic expect_quiet(string name);
+    step();
+    step();
+    if (errors[0].valid) begin
+      fail($sformatf("%s: error still reported", name));
+    end
+    error_seen = 1'b0;
+  endtask
+
+  // Inject upsets into open and validated entries and check the reports
+  task automatic error_tests();
+    srr_slot_t      slot;
+    srr_word_addr_t word_addr;
+    $display("journal: error injection in lockstep mode");
+    set_traffic(0, 0, 0, 100, 0, 1);
+    if (cfg.mode != MODE_LOCKSTEP) begin
+      run_phase(MODE_LOCKSTEP, 0);
+    end
+    expect_errors = 1'b1;
+
+    // Correct a single data error when a partial store merges
+    word_addr = srr_word_addr_t'(32'h600);
+    slot = position_slot(1'b0, model_tail[0]);
+    send_store(word_addr, 4'b1111, 32'h1234_5678);
+    error_seen = 1'b0;
+    flip_ram_bit(slot, 20);
+    send_store(word_addr, 4'b0001, 32'h0000_00ab);
+    expect_error(ERR_JOURNAL_SINGLE, 1'b0, word_addr, "single error in a merge");
+    expect_quiet("single error in a merge");
+    check_ring(1'b0);
+
+    // Report a double error in the same way
+    error_seen = 1'b0;
+    flip_ram_bit(slot, 9);
+    flip_ram_bit(slot, 30);
+    send_store(word_addr, 4'b0010, 32'h0000_cd00);
+    expect_error(ERR_JOURNAL_DOUBLE, 1'b0, word_addr, "double error in a merge");
+    pulse_sequencer(1'b0, 1'b1);
+    expect_quiet("double error after the discard");
+
+    // Report a tag parity error in an open entry until it is discarded
+    word_addr = srr_word_addr_t'(32'h610);
+    slot = position_slot(1'b0, model_tail[0]);
+    send_store(word_addr, 4'b0110, 32'h0055_6600);
+    error_seen  = 1'b0;
+    inject_slot = slot;
+    ->inject_parity;
+    expect_error(ERR_TAG_PARITY, 1'b0, word_addr, "tag parity in an open entry");
+    step();
+    if (!errors[0].valid) begin
+      fail("tag parity in an open entry: report did not persist");
+    end
+    pulse_sequencer(1'b0, 1'b1);
+    expect_quiet("tag parity after the discard");
+
+    // Report a tag parity error in a validated entry
+    word_addr = srr_word_addr_t'(32'h620);
+    slot = position_slot(1'b0, model_tail[0]);
+    send_store(word_addr, 4'b1111, 32'hcafe_f00d);
+    pulse_sequencer(1'b1, 1'b0);
+    error_seen  = 1'b0;
+    inject_slot = slot;
+    ->inject_parity;
+    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "tag parity in a validated entry");
+    ->inject_parity;
+    expect_quiet("tag parity repaired by hand");
+
+    // Report a written bit that disagrees with the pointers
+    slot = position_slot(1'b0, (model_tail[0] + 3) % ring_size());
+    skip_ring_checks = 1'b1;
+    dut.u_tags.written_q[int'(slot)] = 1'b1;
+    expect_error(ERR_JOURNAL_STATE, 1'b1, '0, "written bit outside the ring");
+    dut.u_tags.written_q[int'(slot)] = 1'b0;
+    expect_quiet("written bit cleared by hand");
+    skip_ring_checks = 1'b0;
+
+    expect_errors = 1'b0;
+    set_traffic(0, 0, 5, 100, 75, 1);
+    quiesce();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    $display("journal: JournalDepth %0d, seed %0d", JournalDepth, seed);
+
+    failures = 0;
+    cfg = '0;
+    cfg.mode = MODE_LOCKSTEP;
+    cfg.watermark = OccupancyWidth'(JournalDepth * 3 / 4);
+    port_valid = '0;
+    port_req = '0;
+    store_reserve = '0;
+    lookup_ready = 1'b0;
+    forward_read_valid = '0;
+    forward_read_slot = '0;
+    drain_read_valid = '0;
+    drain_read_slot = '0;
+    slot_hold = '0;
+    free_valid = '0;
+    free_count = '0;
+    validate = '0;
+    discard = '0;
+    seen_intake = '0;
+    seen_lookup = 1'b0;
+    seen_forward_grant = '0;
+    seen_drain_grant = '0;
+    load_busy = 1'b0;
+    load_squashed = 1'b0;
+    load_reads_left = 0;
+    load_open_pending = 1'b0;
+    load_newest_pending = 1'b0;
+    load_reading = '{default: 1'b0};
+    load_read_open = '{default: 1'b0};
+    noise_request = '{default: 1'b0};
+    noise_reading = '{default: 1'b0};
+    drain_noise_request = '{default: 1'b0};
+    drain_noise_reading = '{default: 1'b0};
+    load_delay = 0;
+    port_load_out = '{default: 0};
+    drain_reading = 1'b0;
+    drain_ring = 1'b0;
+    drain_bank = 1'b0;
+    drain_wait = 0;
+    generating = 1'b0;
+    expect_errors = 1'b0;
+    watermark_checked = 1'b0;
+    error_seen = 1'b0;
+    skip_ring_checks = 1'b0;
+    directed_validate = 1'b0;
+    directed_discard = 1'b0;
+    allow_discard = 1'b1;
+    reset_model();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Few words, so most stores coalesce, with frequent validation points
+    set_traffic(40, 45, 5, 70, 75, 12);
+    run_phase(MODE_LOCKSTEP, cycles / 6);
+    run_phase(MODE_SPLIT, cycles / 6);
+
+    // Many words and a slow drain fill the journal
+    set_traffic(75, 10, 3, 40, 8, 200);
+    run_phase(MODE_SPLIT, cycles / 6);
+
+    // Contended banks and slow forwarding
+    set_traffic(60, 25, 3, 40, 30, 40);
+    noise_percent = 60;
+    delay_percent = 30;
+    delay_length  = 40;
+    run_phase(MODE_LOCKSTEP, cycles / 6);
+
+    // Back-to-back partial stores that read and merge
+    set_traffic(90, 5, 2, 80, 40, 16);
+    noise_percent = 90;
+    partial_only  = 1'b1;
+    run_phase(MODE_SPLIT, cycles / 6);
+
+    // Stores pass loads that hold their slots for long, so allocation meets held slots
+    set_traffic(70, 10, 4, 80, 60, 64);
+    noise_percent = 20;
+    delay_percent = 80;
+    delay_length = 150;
+    relaxed = 1'b1;
+    run_phase(MODE_LOCKSTEP, cycles / 6);
+
+    error_tests();
+
+    $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
+             stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);
+    $display(
+        "journal: %0d drained, %0d validation points, %0d discards, %0d quiet checks, %0d full cycles",
+        stat_drained, stat_validates, stat_discards, stat_quiet_checks, stat_full_cycles);
+    $display(
+        "journal: covered %0d waits for a merge, %0d in-flight bases, %0d held reads, %0d held slots",
+        cover_wait_final, cover_base_used, cover_read_captured, cover_hold_block);
+    $display("journal: covered %0d bypasses, %0d full in-flight tables, %0d cycles with both ports",
+             cover_bypass, cover_table_full, cover_both_ports);
+    if (cover_wait_final == 0 || cover_base_used == 0 || cover_read_captured == 0 ||
+        cover_bypass == 0 || cover_both_ports == 0) begin
+      fail("a pipeline situation was never reached");
+    end
+    if (failures == 0) begin
+      $display("journal: PASS");
+    end else begin
+      $display("journal: FAIL, %0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule

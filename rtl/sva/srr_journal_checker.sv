@@ -1,0 +1,259 @@
+// Store journal assertions
+
+module srr_journal_checker
+  import srr_pkg::*;
+#(
+    parameter int unsigned JournalDepth = srr_pkg::JournalEntries
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input srr_mode_e mode_q,
+    input logic mode_change,
+    input logic [NumCores-1:0] port_journal_req_valid_i,
+    input logic [NumCores-1:0] journal_port_req_ready_o,
+    input logic journal_forward_lookup_valid_o,
+    input srr_load_lookup_t journal_forward_lookup_o,
+    input logic [JournalDepth-1:0] journal_forward_lookup_match_o,
+    input logic forward_journal_lookup_ready_i,
+    input logic [NumBanks-1:0] forward_journal_read_valid_i,
+    input srr_slot_t [NumBanks-1:0] forward_journal_read_slot_i,
+    input logic [NumBanks-1:0] journal_forward_read_grant_o,
+    input logic [NumBanks-1:0] journal_forward_read_data_valid_o,
+    input logic [JournalDepth-1:0] forward_journal_slot_hold_i,
+    input logic [NumBanks-1:0] drain_journal_read_valid_i,
+    input srr_slot_t [NumBanks-1:0] drain_journal_read_slot_i,
+    input logic [NumBanks-1:0] journal_drain_read_grant_o,
+    input logic [NumBanks-1:0] journal_drain_read_data_valid_o,
+    input logic [NumContexts-1:0] drain_journal_free_valid_i,
+    input logic [NumContexts-1:0][2:0] drain_journal_free_count_i,
+    input srr_tag_t [JournalDepth-1:0] journal_tags_o,
+    input srr_ring_t [NumContexts-1:0] journal_rings_o,
+    input logic [NumContexts-1:0] seq_journal_validate_i,
+    input logic [NumContexts-1:0] seq_journal_discard_i,
+    input logic [NumContexts-1:0] journal_seq_insert_idle_o,
+    input logic [NumBanks-1:0] bank_insert_read_grant,
+    input logic [NumBanks-1:0] bank_insert_write_grant,
+    input logic intake_keep,
+    input logic intake_store,
+    input logic inflight_full,
+    input logic match_valid,
+    input logic match_ring,
+    input logic match_store_go,
+    input logic decide_allocate,
+    input logic decide_coalesce,
+    // verilator lint_off UNUSEDSIGNAL
+    input srr_slot_t allocate_slot,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic write_land,
+    input logic write_allocate,
+    input logic write_ring,
+    input srr_slot_t write_slot,
+    input srr_word_addr_t write_word_addr,
+    input logic [NumContexts-1:0][OccupancyWidth-1:0] ring_claimed,
+    input srr_slot_t [NumContexts-1:0] ring_allocate_position
+);
+
+  localparam int unsigned SlotBits = $clog2(JournalDepth);
+
+  logic      [NumContexts-1:0][OccupancyWidth-1:0] ring_size;
+  srr_slot_t [NumContexts-1:0]                     position_mask;
+  srr_slot_t [NumContexts-1:0]                     pending_allocations;
+  logic      [NumContexts-1:0]                     ring_active;
+  logic      [NumContexts-1:0]                     open_left;
+  logic                                            open_duplicate;
+  logic      [   NumBanks-1:0]                     bank_grant_count_ok;
+
+  // Size each ring for the mode
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
+    assign ring_size[ring] = (mode_q == MODE_SPLIT) ? OccupancyWidth'(JournalDepth / NumBanks) :
+        OccupancyWidth'(JournalDepth);
+    assign position_mask[ring] = SlotWidth'(ring_size[ring] - 1'b1);
+    assign ring_active[ring] = (mode_q == MODE_SPLIT) || (ring == 0);
+    assign pending_allocations[ring] =
+        (ring_allocate_position[ring] - journal_rings_o[ring].tail) & position_mask[ring];
+  end
+
+  // Find open entries and duplicate open words
+  always_comb begin
+    open_left = '0;
+    open_duplicate = 1'b0;
+    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
+      logic ring;
+      ring = (mode_q == MODE_SPLIT) ? 1'(slot % NumBanks) : 1'b0;
+      if (journal_tags_o[slot].written && !journal_tags_o[slot].validated) begin
+        open_left[ring] = 1'b1;
+        if ((ring == write_ring) && (SlotWidth'(slot) != write_slot) &&
+            (journal_tags_o[slot].word_addr == write_word_addr)) begin
+          open_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_count
+    assign bank_grant_count_ok[bank] = $onehot0(
+        {
+          journal_forward_read_grant_o[bank],
+          journal_drain_read_grant_o[bank],
+          bank_insert_read_grant[bank],
+          bank_insert_write_grant[bank]
+        }
+    );
+  end
+
+  // Intake handshake
+  a_ready_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(journal_port_req_ready_o));
+
+  a_ready_with_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (journal_port_req_ready_o & ~port_journal_req_valid_i) == '0);
+
+  a_store_table_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake_keep && intake_store |-> !inflight_full);
+
+  // Lookup handshake holds until forwarding takes the load
+  a_lookup_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    journal_forward_lookup_valid_o && !forward_journal_lookup_ready_i &&
+    !seq_journal_discard_i[match_ring]
+    |=> journal_forward_lookup_valid_o && $stable(
+      journal_forward_lookup_o
+  ) && $stable(
+      journal_forward_lookup_match_o
+  ));
+
+  a_lookup_is_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    journal_forward_lookup_valid_o |-> match_valid);
+
+  // Bank reads and grants
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    a_grant_one_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_grant_count_ok[bank]);
+
+    a_forward_slot_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward_journal_read_valid_i[bank] |->
+        forward_journal_read_slot_i[bank][0] == 1'(bank) &&
+        int'(forward_journal_read_slot_i[bank]) < int'(JournalDepth));
+
+    a_drain_slot_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_journal_read_valid_i[bank] |->
+        drain_journal_read_slot_i[bank][0] == 1'(bank) &&
+        int'(drain_journal_read_slot_i[bank]) < int'(JournalDepth));
+
+    a_forward_grant_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_forward_read_grant_o[bank] |-> forward_journal_read_valid_i[bank]);
+
+    a_drain_grant_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_drain_read_grant_o[bank] |-> drain_journal_read_valid_i[bank]);
+
+    a_forward_data_latency :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_forward_read_grant_o[bank] |-> ##2 journal_forward_read_data_valid_o[bank]);
+
+    a_forward_data_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_forward_read_data_valid_o[bank] |-> $past(
+        journal_forward_read_grant_o[bank], 2
+    ));
+
+    a_drain_data_latency :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_drain_read_grant_o[bank] |-> ##2 journal_drain_read_data_valid_o[bank]);
+
+    a_drain_data_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_drain_read_data_valid_o[bank] |-> $past(
+        journal_drain_read_grant_o[bank], 2
+    ));
+  end
+
+  // Ring pointers, counts and reservations
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring_checks
+    a_pointers_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (journal_rings_o[ring].head & ~position_mask[ring]) == '0 &&
+      (journal_rings_o[ring].start & ~position_mask[ring]) == '0 &&
+      (journal_rings_o[ring].tail & ~position_mask[ring]) == '0 &&
+      journal_rings_o[ring].count <= ring_size[ring] &&
+      journal_rings_o[ring].validated_count <= journal_rings_o[ring].count);
+
+    a_inactive_ring_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ring_active[ring] |-> journal_rings_o[ring].count == '0 && ring_claimed[ring] == '0);
+
+    a_claims_cover_entries :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_claimed[ring] >= journal_rings_o[ring].count + OccupancyWidth'(pending_allocations[ring])
+      && ring_claimed[ring] <= ring_size[ring]);
+
+    a_coalesce_has_claim :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      match_store_go && decide_coalesce && (match_ring == 1'(ring)) |-> ring_claimed[ring] != '0);
+
+    a_free_validated_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_journal_free_valid_i[ring] |->
+        drain_journal_free_count_i[ring] inside {[3'd1 : 3'(DrainBurstMax)]} &&
+        OccupancyWidth'(drain_journal_free_count_i[ring]) <=
+        journal_rings_o[ring].validated_count);
+
+    a_validate_discard_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(seq_journal_validate_i[ring] && seq_journal_discard_i[ring]));
+
+    a_validate_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_journal_validate_i[ring] |-> journal_seq_insert_idle_o[ring] &&
+        ring_allocate_position[ring] == journal_rings_o[ring].tail);
+
+    a_validate_closes_epoch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_journal_validate_i[ring] |=> !open_left[ring]);
+
+    a_discard_clears_epoch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_journal_discard_i[ring] |=> !open_left[ring]);
+  end
+
+  // The mode changes only with both rings empty, since the pointers restart at zero
+  a_mode_change_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mode_change |-> journal_rings_o[0].count == '0 && journal_rings_o[1].count == '0 &&
+      ring_claimed[0] == '0 && ring_claimed[1] == '0 && journal_seq_insert_idle_o == '1);
+
+  // Allocation takes a free slot that forwarding does not hold
+  a_allocate_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    match_store_go && decide_allocate |->
+      !journal_tags_o[allocate_slot[SlotBits-1:0]].written &&
+      !forward_journal_slot_hold_i[allocate_slot[SlotBits-1:0]]);
+
+  a_land_at_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_land && write_allocate && !seq_journal_discard_i[write_ring] |->
+      !journal_tags_o[write_slot[SlotBits-1:0]].written &&
+      !forward_journal_slot_hold_i[write_slot[SlotBits-1:0]] &&
+      write_slot == srr_ring_slot(
+      mode_q, write_ring, journal_rings_o[write_ring].tail
+  ));
+
+  a_coalesce_into_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_land && !write_allocate && !seq_journal_discard_i[write_ring] |->
+      journal_tags_o[write_slot[SlotBits-1:0]].written &&
+      !journal_tags_o[write_slot[SlotBits-1:0]].validated &&
+      journal_tags_o[write_slot[SlotBits-1:0]].word_addr == write_word_addr);
+
+  // At most one open entry per word address in a ring
+  a_one_open_per_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_land && write_allocate && !seq_journal_discard_i[write_ring] |-> !open_duplicate);
+
+endmodule

@@ -1,0 +1,21 @@
+# Bound assertion checkers
+rtl/sva/srr_apb_regs_checker.sv
+rtl/sva/srr_checkpoint_checker.sv
+rtl/sva/srr_commit_if_checker.sv
+rtl/sva/srr_core_port_checker.sv
+rtl/sva/srr_drain_checker.sv
+rtl/sva/srr_forward_checker.sv
+rtl/sva/srr_journal_checker.sv
+rtl/sva/srr_lockstep_axi_checker.sv
+rtl/sva/srr_mem_port_checker.sv
+rtl/sva/srr_sequencer_checker.sv
+rtl/sva/srr_apb_regs_bind.sv
+rtl/sva/srr_checkpoint_bind.sv
+rtl/sva/srr_commit_if_bind.sv
+rtl/sva/srr_core_port_bind.sv
+rtl/sva/srr_drain_bind.sv
+rtl/sva/srr_forward_bind.sv
+rtl/sva/srr_journal_bind.sv
+rtl/sva/srr_lockstep_axi_bind.sv
+rtl/sva/srr_mem_port_bind.sv
+rtl/sva/srr_sequencer_bind.sv
