@@ -1,0 +1,123 @@
+# Top-level testbench: programs, golden state, simulator and runs
+
+DV_BUILD     := $(BUILD)/dv
+DV_CASES     := $(DV_BUILD)/cases
+DV_SIM_DIR   := $(DV_BUILD)/sim
+DV_SIM       := $(DV_SIM_DIR)/Vsrr_tb_top
+DV_RUN       := $(DV_BUILD)/run
+DV_CASE_DIR  := dv/tests/cases
+DV_TEST_LIST := dv/tb/tests.list
+DV_TIMEOUT   ?= 900
+
+# Programs, each linked for both windows
+RISCV_PREFIX ?= riscv64-unknown-elf-
+DV_CFLAGS    := -march=rv32im -mabi=ilp32 -O2 -nostdlib -ffreestanding -static \
+                -T $(DV_CASE_DIR)/link.ld -Wl,--no-warn-rwx-segments
+DV_WINDOW_0  := 0x80000000
+DV_WINDOW_1  := 0x80100000
+
+DV_SOURCES   := $(filter-out %/crt0.S,$(wildcard $(DV_CASE_DIR)/*.c $(DV_CASE_DIR)/*.S))
+DV_NAMES     := $(sort $(basename $(notdir $(DV_SOURCES))))
+DV_NO_GOLDEN := $(sort $(basename $(notdir $(shell grep -l 'golden: none' $(DV_SOURCES) \
+                  /dev/null 2>/dev/null))))
+DV_OUTPUTS   := $(foreach name,$(DV_NAMES),$(foreach window,0 1,\
+                  $(addprefix $(DV_CASES)/$(name)_$(window),.elf .hex .sym .dis)))
+DV_GOLDEN    := $(foreach name,$(filter-out $(DV_NO_GOLDEN),$(DV_NAMES)),\
+                  $(foreach window,0 1,$(DV_CASES)/$(name)_$(window).golden))
+
+# Bench sources; the RTL comes from the shipped file lists
+DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv \
+                dv/tb/srr_periph_model.sv dv/tb/srr_apb_master.sv dv/tb/srr_ref_model.sv \
+                dv/tb/srr_tests.sv dv/tb/srr_tb_top.sv
+DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt)
+DV_VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
+                -j $(JOBS) \
+                -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
+
+.PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
+
+dv-programs: $(DV_OUTPUTS)
+
+dv-golden: $(DV_GOLDEN)
+
+dv-sim: $(DV_SIM)
+
+define DV_WINDOW_RULES
+$(DV_CASES)/%_$(1).elf: $(DV_CASE_DIR)/%.c $(DV_CASE_DIR)/crt0.S $(DV_CASE_DIR)/link.ld
+	@mkdir -p $(DV_CASES)
+	$(RISCV_PREFIX)gcc $(DV_CFLAGS) -Wl,--defsym=__window_base=$(DV_WINDOW_$(1)) \
+	  -o $$@ $(DV_CASE_DIR)/crt0.S $$<
+
+$(DV_CASES)/%_$(1).elf: $(DV_CASE_DIR)/%.S $(DV_CASE_DIR)/crt0.S $(DV_CASE_DIR)/link.ld
+	@mkdir -p $(DV_CASES)
+	$(RISCV_PREFIX)gcc $(DV_CFLAGS) -Wl,--defsym=__window_base=$(DV_WINDOW_$(1)) \
+	  -o $$@ $(DV_CASE_DIR)/crt0.S $$<
+endef
+$(foreach window,0 1,$(eval $(call DV_WINDOW_RULES,$(window))))
+
+$(DV_CASES)/%.hex: $(DV_CASES)/%.elf
+	$(RISCV_PREFIX)objcopy -O verilog $< $@
+
+$(DV_CASES)/%.sym: $(DV_CASES)/%.elf
+	$(RISCV_PREFIX)nm $< > $@
+
+$(DV_CASES)/%.dis: $(DV_CASES)/%.elf
+	$(RISCV_PREFIX)objdump -d $< > $@
+
+$(DV_CASES)/%.golden: $(DV_CASES)/%.elf
+	scripts/golden.py $< $@
+
+.PRECIOUS: $(DV_CASES)/%.elf
+
+# Simulator
+$(DV_SIM): $(RTL_F) $(SVA_F) $(RTL_SRC) $(SVA_SRC) $(DV_TB_SRC)
+	@mkdir -p $(DV_SIM_DIR)
+	@echo "dv: building the testbench with Verilator"
+	$(VERILATOR) $(DV_VFLAGS) $(DV_WAIVERS) -f $(RTL_F) -f $(SVA_F) $(DV_TB_SRC)
+
+# One run: make dv-run TEST=name ARGS='+mode=split +prog0=...'
+TEST ?= program
+ARGS ?=
+dv-run: $(DV_SIM) dv-programs dv-golden
+	@mkdir -p $(DV_RUN)
+	cd $(DV_CASES) && $(DV_SIM) +test=$(TEST) $(ARGS) 2>&1 | tee $(DV_RUN)/$(TEST).log
+	@grep -q '^[0-9]* passed, 0 failed$$' $(DV_RUN)/$(TEST).log
+
+# Every line of the test list, in parallel, then one summary line. A run named in the
+# known-failure list is reported as KNOWN and does not fail the target; the list gives its reason.
+DV_KNOWN := dv/tb/known_failures.list
+
+top-test: $(DV_SIM) dv-programs dv-golden
+	@mkdir -p $(DV_RUN)
+	@echo "dv: running $(DV_TEST_LIST)"
+	@sed -e 's/#.*//' -e '/^\s*$$/d' $(DV_TEST_LIST) | \
+	  xargs -P $(JOBS) -L 1 sh -c 'name=$$0; \
+	    cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) "$$@" > $(DV_RUN)/$$name.log 2>&1; \
+	    if grep -q "^[0-9]* passed, 0 failed$$" $(DV_RUN)/$$name.log; then \
+	      echo "PASS $$name"; \
+	    elif grep -q "^$$name[[:space:]]" $(ROOT)/$(DV_KNOWN); then \
+	      echo "KNOWN $$name (known issue, see $(DV_KNOWN))"; \
+	    else echo "FAIL $$name (see $(DV_RUN)/$$name.log)"; fi' \
+	  | tee $(DV_RUN)/summary.txt
+	@passed=$$(grep -c '^PASS' $(DV_RUN)/summary.txt); \
+	  known=$$(grep -c '^KNOWN' $(DV_RUN)/summary.txt); \
+	  failed=$$(grep -c '^FAIL' $(DV_RUN)/summary.txt); \
+	  echo "top-test: $$known known failures listed in $(DV_KNOWN)"; \
+	  echo "top-test: $$passed passed, $$failed failed"; \
+	  test $$failed -eq 0
+
+# Commit-rate loss at interval 256, 20-cycle write latency and 8 writes outstanding
+perf: $(DV_SIM) $(DV_CASES)/perf_0.hex $(DV_CASES)/perf_1.hex \
+      $(DV_CASES)/perf_0.golden $(DV_CASES)/perf_1.golden \
+      $(DV_CASES)/perf_0.sym $(DV_CASES)/perf_1.sym
+	@mkdir -p $(DV_RUN)
+	@echo "perf: lockstep"
+	cd $(DV_CASES) && $(DV_SIM) +test=perf +mode=lockstep +interval=256 \
+	  +prog0=perf_0.hex > $(DV_RUN)/perf_lockstep.log 2>&1; \
+	  grep -E 'perf:|passed' $(DV_RUN)/perf_lockstep.log
+	@echo "perf: split"
+	cd $(DV_CASES) && $(DV_SIM) +test=perf +mode=split +interval=256 \
+	  +prog0=perf_0.hex +prog1=perf_1.hex > $(DV_RUN)/perf_split.log 2>&1; \
+	  grep -E 'perf:|passed' $(DV_RUN)/perf_split.log
+	@grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_lockstep.log && \
+	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_split.log

@@ -1,0 +1,200 @@
+# Top-level testbench
+
+The testbench is `srr_tb_top`, a module-based SystemVerilog bench built with Verilator
+(`--binary --timing --assert`). One binary runs every test. You select the test, the seed and the
+programs with plusargs, and the bench prints one closing line `N passed, N failed` over the tests
+it ran.
+
+The bench instantiates the block (`srr_top`), two behavioral RV32IM cores, an AXI4 memory model
+with a peripheral behind it, an APB4 master, the reference model and the test module. Every model
+is reset by the same reset as the block, because the AXI peers of the block are reset with it.
+
+## Instances
+
+| Instance | Module | Role |
+|---|---|---|
+| `srr_tb_top.u_dut` | `srr_top` | Block under test |
+| `srr_tb_top.u_core0`, `u_core1` | `srr_core_model` | RV32IM cores (mhartid 0 and 1) |
+| `srr_tb_top.u_mem` | `srr_axi_mem` | AXI4 slave memory on the block's memory port |
+| `srr_tb_top.u_periph` | `srr_periph_model` | Device registers behind the memory model |
+| `srr_tb_top.u_apb` | `srr_apb_master` | APB4 master on the register port |
+| `srr_tb_top.u_model` | `srr_ref_model` | Reference model (passive) |
+| `srr_tb_top.u_tests` | `srr_tests` | Tests, `task run(input string name)` |
+
+The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
+register map, the address map below and a few testbench types. Import it where you need them.
+
+## Address map
+
+| Range | Use |
+|---|---|
+| `0x8000_0000` to `0x800F_FFFF` | Program window 0: lockstep program, or core 0 in split mode |
+| `0x8010_0000` to `0x801F_FFFF` | Program window 1: core 1 in split mode |
+| `0x4000_0000` to `0x4000_0FFF` | Peripheral model (`srr_tb_pkg::DeviceBase`, one page) |
+| anything else | Plain memory, reads 0 until written |
+
+Every program is linked for both windows (`<name>_0` and `<name>_1`). The data region that the
+final compare checks runs from `_golden_start` to `_golden_end` (data, bss and the stack).
+The block does not mark the peripheral page as a device region by itself. `configure()` programs
+region 0 over it.
+
+## Plusargs
+
+| Plusarg | Default | Meaning |
+|---|---|---|
+| `+test=NAME[,NAME...]` | `program` | Tests to run in order, with a reset before each |
+| `+seed=N` | 1 | Seed of every random generator in the bench |
+| `+prog0=FILE.hex`, `+prog1=FILE.hex` | none | Programs for core 0 and core 1; `FILE.sym` and `FILE.golden` are read beside them |
+| `+mode=lockstep` or `+mode=split` | lockstep | Mode that `configure()` programs |
+| `+interval=N` | 256 | Checkpoint interval that `configure()` programs |
+| `+bypass` | off | Cores talk to an ideal data port that never stalls, not to the block |
+| `+timeout=N` | 2000000 | Watchdog in cycles per test; expiry fails the test and ends the run |
+| `+read_latency_min=N`, `+read_latency_max=N` | 2, 12 | Memory read latency in cycles, drawn per read |
+| `+write_latency=N` | 20 | Memory write latency in cycles, last W beat to B |
+| `+write_outstanding=N` | 8 | Writes the memory accepts before a B is returned |
+| `+ready_percent=N` | 70 | Chance in percent that each memory ready is high in a cycle, and that a waiting R or B is presented |
+| `+trace` | off | Prints every commit of both cores |
+
+## Top-level tasks and functions
+
+Call them as `srr_tb_top.<name>`.
+
+| Task or function | Action |
+|---|---|
+| `reset(int unsigned cycles = 8)` | Asserts the reset at the next falling edge, holds it for `cycles` rising edges, releases it at a falling edge and returns at the second rising edge after the release, where the block leaves reset. The caller's next action therefore falls in the first cycle after reset. You can call it at any time, in mid-traffic too. Memory contents survive. |
+| `wait_cycles(int unsigned cycles)` | Waits that many rising edges |
+| `load_program(int core, string hex)` | Loads a program into the core's instruction memory and into the memory model, and reads its symbols and golden state. The golden region is cleared in memory first. In lockstep `start()` gives core 1 the program of core 0. |
+| `configure()` | Programs CTRL.MODE, INTERVAL, BOOT_ADDR0/1 (entry points of the loaded programs) and REGION0 over the peripheral page; any PSLVERR is an error |
+| `start()` | Writes COMMAND.START; with `+bypass` it restarts the cores at their entry points itself |
+| `boot()` | `configure()` then `start()` |
+| `wait_halt()` | Waits until every running core has reached its `halt` symbol |
+| `quiesce()` | After `wait_halt()`, waits for a VP of each context taken after every core of it reached `halt`, then for the memory write side to be idle for 64 cycles, then checks that OCCUPANCY reads 0 and calls `u_model.check_drained()` |
+| `check_final()` | Compares x1 to x31, the PC and the golden data region of each running core with the golden file |
+| `run_program()` | `boot()`, `wait_halt()`, `quiesce()`, `check_final()` |
+| `reg_write(addr, data)`, `reg_read(addr, output data)` | APB access that fails the test on PSLVERR |
+| `error(string message)` | Counts a failure of the current test and prints it |
+| `note(string message)` | Prints a progress line with the cycle number |
+| `running_cores()` | Bit mask of the cores that run: 2'b11, or 2'b01 in lockstep with `+bypass`, where only core 0 runs because the two cores would share one memory |
+
+Variables: `clk`, `rst_n`, `cycle` (cycles since time 0), `mode` (`srr_mode_e`), `bypass`
+(bit), `seed`, `interval`.
+
+To drive a port yourself, do not force the bench's nets. Use the direct drivers instead, and
+change them at falling edges of `clk`:
+
+| Variable | Effect while set |
+|---|---|
+| `port_override[core]` (bit), `port_override_req[core]` (`srr_axi_req_t`) | The block's data port of that core is driven from `port_override_req[core]`, and the core model sees idle responses. Read the block's answer in `dut_core_axi_rsp[core]`. |
+| `apb_override` (bit), `apb_override_req` (`srr_apb_req_t`) | The block's APB port is driven from `apb_override_req` instead of `u_apb`. Read the answer in `apb_rsp`. | A test fails when it or the bench reports an error, when the reference model
+counts an error, when a core model flags a protocol error, or when the watchdog expires.
+
+## Tests run by the bench itself
+
+| Test | What it does |
+|---|---|
+| `program` | `run_program()` with `+prog0`/`+prog1` and `+mode` |
+| `perf` | Runs the perf stream first on the ideal data port, then through the block, with memory write latency 20, 8 writes outstanding and no backpressure. It prints retired instructions per cycle of each running core both ways (from its first commit to its arrival at `halt`) and the loss in commit rate, and it fails when the loss is 2% or more. The interval comes from `+interval`. |
+
+Any other name goes to `u_tests.run(name)`. A name that `srr_tests` does not know must be
+reported there with `srr_tb_top.error()`.
+
+## Core model (`u_core0`, `u_core1`)
+
+| Task or function | Action |
+|---|---|
+| `load_hex(string file)` | Loads the instruction memory (`objcopy -O verilog` format) |
+| `get_register(int index)` | Architectural register (index 0 returns the PC) |
+| `retired` | Instructions retired since reset (variable) |
+| `protocol_errors` | Protocol violations seen by the core (variable) |
+| `flip_register(int index, int bit_index)` | Flips one bit of a register at the next edge (index 0 flips the PC) |
+| `flip_commit(int bit_index)` | Flips one bit of the next valid commit record (bit of the packed `srr_commit_t`) |
+| `raise_parity_error()` | Pulses the parity-error output for one cycle |
+
+Timing: one instruction per cycle. A store presents AW and W together in the cycle it executes
+and retires at the edge where both handshakes are done. A load presents AR in its cycle and
+retires at the edge where R arrives. The core keeps RREADY and BREADY high and does not wait for
+B. After an abort, a request already presented stays valid until its handshake, and any response
+still owed is accepted and dropped; a response still owed at restart is a protocol error. Halt
+lets the instruction of the current cycle finish and raises `halted` after it. Abort raises
+`halted` one cycle later and retires nothing more. Restart loads the PC, drops `halted` and runs.
+
+## Memory model (`u_mem`) and peripheral (`u_periph`)
+
+| Task or function | Action |
+|---|---|
+| `load_hex(string file, output int count)` | Preloads memory; `count` is the number of bytes read, or -1 |
+| `read_word(addr)`, `write_word(addr, data)` | Backdoor word access |
+| `set_read_latency(min, max)`, `set_write_latency(cycles)`, `set_write_outstanding(count)`, `set_ready_percent(percent)` | Timing knobs, also set from plusargs |
+| `set_error_range(index, base, size, resp)` | Answers accesses in `[base, base + size)` with `resp` (SLVERR or DECERR) and does not write; 4 ranges, size 0 turns one off |
+| `write_side_idle()` | No write accepted or outstanding and no AW or W presented |
+| `write_beats`, `write_bursts`, `reads`, `peak_writes_outstanding`, `error_responses` | Counters (variables), cleared by the reset and by `clear_counters()`; `error_responses` counts error B responses and error R beats |
+
+The peripheral page (offsets from `DeviceBase`):
+
+| Offset | Register | Read | Write |
+|---|---|---|---|
+| 0x0 | FIFO | Pops the FIFO (0 when empty) | Pushes the data |
+| 0x4 | EVENTS | Returns the number of FIFO writes since the last read, then clears it | Ignored, counted |
+| 0x8 | SEQUENCE | Returns 1, 2, 3 and so on, one step per read | Ignored, counted |
+| 0xC | SCRATCH | Plain register, no side effect | Plain register |
+
+Counters (variables): `side_effects` (every access except SCRATCH), `reads`, `writes`,
+`fifo_pushes`, `fifo_pops`. The reset clears them, the log and the registers, and
+`clear_counters()` clears the counters and the log. `push_fifo(data)` preloads the FIFO.
+`log_size()` and `log_entry(index, write, offset, data)` give every access in order.
+
+## APB master (`u_apb`)
+
+`write(addr, data, output slverr)` and `read(addr, output data, output slverr)` run one APB4
+transfer each (PSTRB 4'b1111 on writes, PPROT 0). The master changes its outputs at falling
+edges and waits for PREADY. A transfer cut by a reset returns `slverr` high.
+
+## Reference model port list
+
+The bench connects `srr_ref_model` as below. Every port is an input. The bench calls these
+functions of the model:
+
+| Function | When |
+|---|---|
+| `error_count()` | Before and after each test; the difference counts as failures of the test |
+| `preset_word(addr, data)` | When a program is loaded, for every word of the program image and of its golden region |
+| `check_drained()` | At the end of `quiesce()`, when the journal should be empty |
+
+| Port | Type | Connected to |
+|---|---|---|
+| `clk_i`, `rst_ni` | logic | Bench clock and reset |
+| `core_axi_req_i`, `core_axi_rsp_i` | `srr_axi_req_t [NumCores-1:0]`, `srr_axi_rsp_t [NumCores-1:0]` | Core data ports at the block |
+| `core_commit_i` | `srr_commit_t [NumCores-1:0]` | Commit ports |
+| `core_parity_error_i`, `core_halted_i` | `logic [NumCores-1:0]` | Core status |
+| `core_restore_i` | `srr_restore_t [NumCores-1:0]` | Restore ports |
+| `mem_axi_req_i`, `mem_axi_rsp_i` | `srr_axi_req_t`, `srr_axi_rsp_t` | Memory port |
+| `apb_req_i`, `apb_rsp_i` | `srr_apb_req_t`, `srr_apb_rsp_t` | Register port |
+| `irq_i`, `reset_request_i` | logic | Block outputs |
+| `validate_i`, `discard_i` | `logic [NumContexts-1:0]` | `u_dut.u_sequencer.seq_journal_validate_o` and `seq_journal_discard_o` |
+
+With `+bypass` the block's core ports see idle inputs, so the model sees no traffic.
+
+## Programs and make targets
+
+Sources live in dv/tests/cases/. Every `.c` and `.S` there is built for both windows with
+crt0.S and link.ld. A C program defines `main`, whose return value crt0 keeps in `a0` before it
+jumps to `halt`. An assembly case defines `main` the same way and returns with `ret`. A case whose
+source contains the text `golden: none` gets no golden file (use it for cases that touch the
+peripheral, which QEMU does not have).
+
+| Target | Action |
+|---|---|
+| `make dv-programs` | ELF, hex, symbols and listing of every case under `build/dv/cases/` |
+| `make dv-golden` | Golden state of every case from QEMU (scripts/golden.py) |
+| `make dv-sim` | Verilator build of the bench, `build/dv/sim/Vsrr_tb_top` |
+| `make top-test` | Every line of dv/tb/tests.list, one log per line under `build/dv/run/` |
+| `make perf` | The `perf` test in lockstep and split mode |
+| `make dv-run TEST=name ARGS='+...'` | One run of the bench |
+
+The simulator exits with status 0 whatever the result, and an assertion in the block stops it
+before the closing line. The make targets therefore count a run as passed only when its log ends
+with `N passed, 0 failed`.
+
+A line of dv/tb/tests.list names a run and gives its plusargs, for example
+`sort_lockstep +test=program +mode=lockstep +prog0=sort_0.hex`. Program paths there are
+relative to `build/dv/cases/`.
