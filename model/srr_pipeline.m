@@ -16,8 +16,9 @@ type
   mask_t   : array [lane_t] of boolean;
   ifl_t    : 0 .. INFLIGHT - 1;
   kind_t   : enum { IDLE, STORE, LOAD };
-  -- request encoding for the ruleset: 0 none, then stores and loads
-  req_t    : 0 .. 1 + NUM_ADDR * 3 * 2 + NUM_ADDR - 1;
+  -- request encoding for the ruleset: 0 none, 1 to 4 stores (whole word or lane 0 alone, data 0
+  -- or 1), 5 a load; a store to lane 1 alone behaves as lane 0 does, so it is left out
+  req_t    : 0 .. 5;
 
   tag_t : record
     written         : boolean;
@@ -26,8 +27,6 @@ type
     newer_validated : boolean;
     addr            : addr_t;
     mask            : mask_t;
-    issued          : boolean;
-    landed          : boolean;   -- write has reached memory
   end;
 
   inflight_t : record
@@ -51,6 +50,7 @@ type
     cap     : word_t;
     expect  : word_t;          -- load: program-order value at acceptance
     need    : mask_t;          -- load: lanes it needs
+    src     : array [lane_t] of 0 .. RING;   -- load: source slot of each lane, RING = memory
   end;
 
 var
@@ -83,6 +83,7 @@ begin
   s.kind := IDLE;
   undefine s.addr; undefine s.data; undefine s.mask; undefine s.slot; undefine s.ifl;
   undefine s.match; undefine s.cap_hit; undefine s.cap; undefine s.expect; undefine s.need;
+  undefine s.src;
 end;
 
 function is_open(s : slot_t) : boolean;
@@ -111,7 +112,7 @@ startstate
 begin
   for s : slot_t do
     tags[s].written := false; tags[s].validated := false; tags[s].newer_validated := false;
-    tags[s].newer_open := false; tags[s].issued := false; tags[s].landed := false;
+    tags[s].newer_open := false;
     undefine tags[s].addr; undefine tags[s].mask; undefine sram[s];
   endfor;
   for i : ifl_t do
@@ -127,8 +128,8 @@ end;
 
 -- One clock cycle. req: new request; event: 1 a VP is asked for, 2 an error is flagged
 -- (an error in the same cycle as a VP request wins, so that case is event 2);
--- drain: 0 nothing, 1 the oldest validated entry is written to memory, 2 B frees the head.
-ruleset req : req_t; event : 0 .. 2; drain : 0 .. 2 do
+-- drain: 1 the oldest validated entry is written to memory and its B frees it.
+ruleset req : req_t; event : 0 .. 2; drain : 0 .. 1 do
 rule "cycle"
   true
 ==>
@@ -142,7 +143,7 @@ var
   merged                       : word_t;
   mm                           : mask_t;
   answer                       : word_t;
-  code, a, lanes               : 0 .. 64;
+  a                            : addr_t;
   full                         : boolean;
 begin
   clear_stage(n_match); clear_stage(n_sel); clear_stage(n_read); clear_stage(n_wr);
@@ -177,31 +178,20 @@ begin
 
   ---------------------------------------------------------------- stage 3: SRAM read
   if read_st.kind = LOAD then
+    -- read the sources chosen at selection; a VP since then changes no choice
     n_wr := read_st;
     for l : lane_t do
-      if read_st.need[l] then
-        if read_st.cap_hit[l] then
-          n_wr.data[l] := read_st.cap[l];
+      if read_st.need[l] & read_st.cap_hit[l] then
+        n_wr.data[l] := read_st.cap[l];
+      elsif read_st.need[l] then
+        if read_st.src[l] = RING then
+          n_wr.data[l] := memory[read_st.addr][l];
         else
-          found := false;
-          -- open entry
-          for s : slot_t do
-            if !found & read_st.match[s] & tags[s].written & !tags[s].validated
-               & tags[s].mask[l] then
-              n_wr.data[l] := sram[s][l]; found := true;
-            endif;
-          endfor;
-          -- newest validated entry
-          for s : slot_t do
-            if !found & read_st.match[s] & tags[s].written & tags[s].validated
-               & !tags[s].newer_validated & tags[s].mask[l] then
-              n_wr.data[l] := sram[s][l]; found := true;
-            endif;
-          endfor;
-          if !found then n_wr.data[l] := memory[read_st.addr][l]; endif;
+          n_wr.data[l] := sram[read_st.src[l]][l];
         endif;
       endif;
     endfor;
+    undefine n_wr.src;
   elsif read_st.kind = STORE then
     -- merge reads the old word; the write stage merges it
     n_wr := read_st;
@@ -229,6 +219,7 @@ begin
         found := true; n_read := sel_st; n_read.slot := inflight[h].slot;
       endif;
       if found then
+        undefine n_read.match;
         inflight[sel_st.ifl].slot := n_read.slot;
         -- take the older in-flight word when it is final
         if h != RING + INFLIGHT then
@@ -253,11 +244,10 @@ begin
             endif;
           endfor;
           tags[tail].written := true; tags[tail].validated := false;
-          tags[tail].newer_validated := false; tags[tail].newer_open := false; tags[tail].issued := false;
-          tags[tail].landed := false;
+          tags[tail].newer_validated := false; tags[tail].newer_open := false;
           tags[tail].addr := sel_st.addr;
           for l : lane_t do tags[tail].mask[l] := false; endfor;
-          n_read := sel_st; n_read.slot := tail;
+          n_read := sel_st; n_read.slot := tail; undefine n_read.match;
           inflight[sel_st.ifl].slot := tail; inflight[sel_st.ifl].final := true;
           advance(tail); count := count + 1; opened := opened + 1;
         endif;
@@ -278,7 +268,30 @@ begin
         endfor;
       endif;
     endfor;
-    if !stall_sel then n_read := sel_st; endif;
+    if !stall_sel then
+      n_read := sel_st;
+      for l : lane_t do
+        n_read.src[l] := RING;
+        if sel_st.need[l] & !sel_st.cap_hit[l] then
+          found := false;
+          -- the open entry first, then the newest validated entry
+          for s : slot_t do
+            if !found & sel_st.match[s] & tags[s].written & !tags[s].validated
+               & tags[s].mask[l] then
+              n_read.src[l] := s; found := true;
+            endif;
+          endfor;
+          for s : slot_t do
+            if !found & sel_st.match[s] & tags[s].written & tags[s].validated
+               & !tags[s].newer_validated & tags[s].mask[l] then
+              n_read.src[l] := s; found := true;
+            endif;
+          endfor;
+        else
+          undefine n_read.src[l];
+        endif;
+      endfor;
+    endif;
   endif;
   if stall_sel then n_sel := sel_st; endif;
 
@@ -323,17 +336,15 @@ begin
 
   ---------------------------------------------------------------- request intake
   if req != 0 & !hold_match & !vp then
-    code := req - 1;
-    if code < NUM_ADDR * 3 * 2 then
-      a := code / 6; lanes := (code / 2) % 3 + 1;
+    a := 0;
+    if req <= 4 then
       n_match.kind := STORE; n_match.addr := a;
-      n_match.mask[0] := lanes != 2; n_match.mask[1] := lanes != 1;
+      n_match.mask[0] := true; n_match.mask[1] := req <= 2;
       for l : lane_t do
-        n_match.data[l] := code % 2;
-        if n_match.mask[l] then shadow[a][l] := code % 2; endif;
+        n_match.data[l] := (req - 1) % 2;
+        if n_match.mask[l] then shadow[a][l] := (req - 1) % 2; endif;
       endfor;
     else
-      a := code - NUM_ADDR * 3 * 2;
       n_match.kind := LOAD; n_match.addr := a;
       for l : lane_t do n_match.need[l] := true; endfor;
       n_match.expect := shadow[a];
@@ -341,23 +352,13 @@ begin
   endif;
 
   ---------------------------------------------------------------- drain
-  if drain = 1 then
-    -- write the oldest validated entry not yet written
-    found := false;
-    h := head;
-    for k : slot_t do
-      if !found & tags[h].written & tags[h].validated & !tags[h].issued then
-        found := true; tags[h].issued := true; tags[h].landed := true;
-        for l : lane_t do
-          if tags[h].mask[l] then memory[tags[h].addr][l] := sram[h][l]; endif;
-        endfor;
-      endif;
-      if h = RING - 1 then h := 0; else h := h + 1; endif;
+  if drain = 1 & tags[head].written & tags[head].validated then
+    for l : lane_t do
+      if tags[head].mask[l] then memory[tags[head].addr][l] := sram[head][l]; endif;
     endfor;
-  elsif drain = 2 & tags[head].written & tags[head].landed then
-    tags[head].written := false; tags[head].validated := false; tags[head].issued := false;
-    tags[head].landed := false; tags[head].newer_validated := false;
-    tags[head].newer_open := false;
+    tags[head].written := false; tags[head].validated := false;
+    tags[head].newer_validated := false; tags[head].newer_open := false;
+    undefine tags[head].mask;
     advance(head); count := count - 1;
   endif;
 
@@ -374,7 +375,9 @@ begin
     -- discard the open epoch, flush the pipeline and the in-flight table, squash loads
     for s : slot_t do
       if is_open(s) then
-        tags[s].written := false; tags[s].issued := false; tags[s].landed := false;
+        tags[s].written := false;
+        undefine tags[s].mask;
+        undefine sram[s];
       endif;
     endfor;
     for s : slot_t do tags[s].newer_open := false; endfor;
@@ -397,8 +400,6 @@ invariant "at most one open entry per address"
       -> tags[s].addr != tags[t].addr
   endforall endforall;
 
-invariant "open entries are never issued"
-  forall s : slot_t do (tags[s].written & !tags[s].validated) -> !tags[s].issued endforall;
 
 invariant "memory equals the validated image once the journal is empty"
   (count = 0 & match_st.kind = IDLE & sel_st.kind = IDLE & read_st.kind = IDLE

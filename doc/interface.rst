@@ -1,0 +1,1283 @@
+Sioule-RRU interface specification
+==================================
+
+Sioule-RRU is a rollback-recovery block placed between the data ports of two RV32IM cores and
+memory. Every store that a core issues waits in a store journal until the epoch that wrote it has
+been validated, and only then is it written to memory. The register writes that the cores report
+on their commit ports are kept in a register checkpoint. When the block detects an error, it
+discards the open epoch, restores registers and PC from the checkpoint and lets the cores execute
+again from the last validation point (VP). An uncorrectable error in validated data stops all
+writes and requests a reset instead.
+
+This document specifies what you see at the ports and in the registers. It is written so that
+you can verify the block from it alone. Where the RTL behaves differently, the RTL is wrong.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i`` (96 MHz, 10.4 ns, on IHP SG13G2), and one active-low reset,
+``rst_ni``. There is no clock-domain crossing. ``rst_ni`` is asserted asynchronously and its
+deassertion is synchronized by two flops inside the block. The block therefore leaves reset on
+the second rising edge of ``clk_i`` at which ``rst_ni`` is high. The first cycle after reset is
+the cycle that follows that edge.
+
+While the block is in reset, and until the first cycle after reset, every ready it drives is low:
+AWREADY, WREADY and ARREADY of both core ports, BREADY and RREADY of the memory port, and PREADY
+of the APB port. Every valid it drives is low as well, and so are ``irq_o`` and
+``reset_request_o``. No port accepts a transfer while the logic behind it is in reset.
+
+Because the block has a single clock domain and a single reset, no part of it can be reset
+alone. The cores, the memory and the APB master must be reset together with the block, because
+an AXI or APB transfer in progress at reset would otherwise be lost on one side. That combined
+reset is what ``reset_request_o`` asks for.
+
+After reset the following holds:
+
+* Both contexts are HALTED, both cores are held halted (``halt`` high on both restore ports), and
+  the journal and the checkpoint files are empty.
+* The registers hold the reset values listed in `Registers`_. The mode is lockstep.
+* The configuration window is open until the first START command (see `Registers`_).
+* In the first cycle after reset the APB port accepts a transfer and completes it with no wait
+  state. Reads return reset values.
+* A request presented on a core port in the first cycle after reset is accepted and answered
+  with no side effect, as described in `Requests while a context does not run`_.
+
+Ports
+-----
+
+Every port uses the types of the package ``srr_pkg``. The top level is ``srr_top``, with one
+parameter, ``JournalDepth`` (default 128). A value below 128 is used only for the reduced layout
+and changes no rule in this document apart from the journal capacity.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 26 8 24 42
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - Clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous reset, active low
+   * - ``core_axi_req_i[c]``
+     - in
+     - ``srr_axi_req_t``
+     - AXI4 requests of core c's data port (the block is the slave)
+   * - ``core_axi_rsp_o[c]``
+     - out
+     - ``srr_axi_rsp_t``
+     - AXI4 responses to core c
+   * - ``core_commit_i[c]``
+     - in
+     - ``srr_commit_t``
+     - Commit record of core c, one per retired instruction
+   * - ``core_parity_error_i[c]``
+     - in
+     - ``logic``
+     - Parity error detected inside core c, one error per high cycle
+   * - ``core_halted_i[c]``
+     - in
+     - ``logic``
+     - Core c is halted
+   * - ``core_restore_o[c]``
+     - out
+     - ``srr_restore_t``
+     - Abort, halt, restore beats and restart toward core c
+   * - ``mem_axi_req_o``
+     - out
+     - ``srr_axi_req_t``
+     - AXI4 requests toward memory (the block is the master)
+   * - ``mem_axi_rsp_i``
+     - in
+     - ``srr_axi_rsp_t``
+     - AXI4 responses from memory
+   * - ``apb_req_i``
+     - in
+     - ``srr_apb_req_t``
+     - APB4 requests (the block is the slave)
+   * - ``apb_rsp_o``
+     - out
+     - ``srr_apb_rsp_t``
+     - APB4 responses
+   * - ``irq_o``
+     - out
+     - ``logic``
+     - Interrupt, level, high while an enabled interrupt status bit is set
+   * - ``reset_request_o``
+     - out
+     - ``logic``
+     - Reset request after escalation, held high until reset
+
+The AXI structs carry the AXI4 signals that the block uses. Signals not listed (QoS, region,
+user) do not exist on these ports.
+
+.. list-table:: AXI4 request fields (``srr_axi_req_t``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - AXI4 signal
+   * - ``aw_valid``, ``aw.id``, ``aw.addr``, ``aw.len``, ``aw.size``, ``aw.burst``,
+       ``aw.lock``, ``aw.cache``, ``aw.prot``
+     - AWVALID, AWID (4 bits), AWADDR (32 bits), AWLEN, AWSIZE, AWBURST, AWLOCK, AWCACHE, AWPROT
+   * - ``w_valid``, ``w.data``, ``w.strb``, ``w.last``
+     - WVALID, WDATA (32 bits), WSTRB, WLAST
+   * - ``b_ready``
+     - BREADY
+   * - ``ar_valid``, ``ar.*``
+     - ARVALID and the AR fields, as for AW
+   * - ``r_ready``
+     - RREADY
+
+.. list-table:: AXI4 response fields (``srr_axi_rsp_t``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - AXI4 signal
+   * - ``aw_ready``, ``w_ready``, ``ar_ready``
+     - AWREADY, WREADY, ARREADY
+   * - ``b_valid``, ``b.id``, ``b.resp``
+     - BVALID, BID, BRESP
+   * - ``r_valid``, ``r.id``, ``r.data``, ``r.resp``, ``r.last``
+     - RVALID, RID, RDATA, RRESP, RLAST
+
+The APB struct carries PSEL, PENABLE, PWRITE, PADDR (12 bits), PWDATA, PSTRB and PPROT, and the
+response carries PREADY, PRDATA and PSLVERR.
+
+Core data ports
+---------------
+
+Each core's data port is an AXI4 slave of 32 bits. A core port serves single transfers of up to
+32 bits. The block answers each of them with a response whose ID is the request's ID.
+
+.. list-table:: Use of the request fields on a core port
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Rule
+   * - AxLEN
+     - Must be 0. A burst (AxLEN above 0) is answered SLVERR with no side effect.
+   * - AxSIZE
+     - 0, 1 or 2. A larger size is answered SLVERR with no side effect.
+   * - AxADDR
+     - Byte address. A load needs the byte lanes from ARADDR[1:0] up to the end of the
+       ARSIZE-aligned container. A store writes exactly the lanes set in WSTRB.
+   * - WSTRB
+     - Any value. A store with no strobe set takes part in the journal like any other store and
+       leaves memory unchanged.
+   * - AxBURST, AxLOCK, AxCACHE, AxPROT
+     - Ignored. Exclusive accesses are not supported and are never answered EXOKAY.
+   * - WLAST
+     - Ignored on a single transfer. On a burst the port counts AWLEN + 1 beats.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+A store is accepted in the cycle in which the later of its AW and W handshakes completes. The
+port may take AW and W in the same cycle or in either order. It sends the B response once the
+store is accepted (write-behind), with BRESP OKAY. The data reaches memory only after the epoch
+that holds the store has been validated.
+
+A load is accepted in the cycle of its AR handshake. The port answers it with one R beat, RLAST
+high, RDATA the whole 32-bit word (lanes that the load does not need carry no meaning), and RRESP
+OKAY, or the RRESP of the memory read if the load needed one.
+
+The following rules hold for every core port:
+
+* The port accepts at most one new request per cycle.
+* The requests of one core are served in acceptance order. When a write and a read of one core
+  are accepted in the same cycle, the write comes first, so the read sees the write.
+* B responses come in the order of acceptance of the stores, R responses in the order of the
+  loads.
+* A store is accepted only while its context's journal ring has an entry free for it, even if
+  the store would coalesce into an open entry. A full ring holds the core at AWREADY until the
+  drain frees an entry.
+* If you hold BREADY or RREADY low, the port stops accepting new requests once its response
+  buffer is full. No response is lost.
+* A burst on a write is answered after its last W beat with one B of SLVERR. A burst on a read is
+  answered with AxLEN + 1 R beats of SLVERR, RLAST on the last. Neither changes the journal,
+  memory or any register, and neither takes journal space.
+
+Lockstep mode
+~~~~~~~~~~~~~
+
+In lockstep only core 0's port is served. Every ready and valid toward core 1
+(``core_axi_rsp_o[1]``), and the payload of every valid B and R, equals that toward core 0 two
+cycles earlier, so core 1 sees exactly the inputs that core 0 saw and the two deterministic cores
+stay two cycles apart. Core 1's requests are not served. They are compared with core 0's
+requests of two cycles earlier: every valid, the payload of each channel whose valid is set, and
+BREADY and RREADY. A difference is an AXI mismatch error.
+
+The mirror does not hold while the context recovers or does not run. From the cycle an error is
+registered until the restart of each core, and while the context is halted, drained or
+escalated, each port answers its own core (see `Recovery`_).
+
+Order between the cores
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In split mode the two cores work on separate journal rings. A load of one core never takes data
+from the other core's journal entries. The order in which the two cores' stores reach memory is
+free, and so is the time at which a store of one core becomes visible to the other core's loads.
+If the two cores share data in split mode, you must pass it through a drain handshake.
+
+Commit port
+-----------
+
+Each core reports every retired instruction on its commit port in the cycle it retires. The
+port has no backpressure.
+
+.. list-table:: Commit record (``srr_commit_t``)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - An instruction retires in this cycle
+   * - ``pc``
+     - 32
+     - PC of the instruction
+   * - ``next_pc``
+     - 32
+     - PC of the instruction that follows in execution, after branches, jumps and traps
+   * - ``insn``
+     - 32
+     - Instruction word
+   * - ``rd``
+     - 5
+     - Destination register, 0 means no register write
+   * - ``rd_value``
+     - 32
+     - Value written to ``rd``
+   * - ``store_valid``
+     - 1
+     - The instruction is a store
+   * - ``store_addr``
+     - 32
+     - Store address as presented on AWADDR
+   * - ``store_data``
+     - 32
+     - Store data as presented on WDATA
+   * - ``store_strb``
+     - 4
+     - Store strobes as presented on WSTRB
+   * - ``trap``
+     - 1
+     - The instruction took a trap. ``next_pc`` is then the trap handler address.
+
+A SYSTEM instruction is one with ``insn[6:0]`` equal to ``7'b1110011`` (ECALL, EBREAK, MRET,
+WFI and the CSR instructions).
+
+The block expects the following of every core:
+
+* A store commits in the cycle of its AW/W acceptance or later, and the core presents no further
+  store before the previous one has committed. Commits of stores come in acceptance order.
+* ``store_addr``, ``store_data`` and ``store_strb`` of a store commit equal what was accepted on
+  AXI for that store.
+* The commit port shows no valid record while the core is halted.
+
+Each commit record goes onto the aligned commit stream of its context. In split mode a record
+presented in cycle t is on the aligned stream in cycle t+1. In lockstep, core 1's record
+presented in cycle t is on the aligned stream in cycle t+1, and core 0's record presented in
+cycle t is in cycle t+3, so the two line up. The aligned stream counts retired instructions for
+the interval trigger and feeds the checkpoint.
+
+Each accepted store is kept in a pending-store queue of its core until its aligned commit record
+arrives. The record must match the queue's oldest entry in address, data and strobes. A mismatch,
+or a store commit that finds the queue empty, is a pending-store error (cause STORE_CHECK). The
+error blocks the VP of that cycle like any other error. In lockstep the pushes come from core 1's
+store handshakes (its AW/W valids with the mirrored readys) and the pops from the aligned
+records.
+
+Memory port
+-----------
+
+The memory port is an AXI4 master of 32 bits. Every output toward memory leaves a register, so
+memory sees no combinational path from inside the block.
+
+.. list-table:: Memory-port requests
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Field
+     - Writes (drain)
+     - Reads (loads)
+   * - ID
+     - 0 for every write
+     - 1 for loads of core 0, 2 for loads of core 1
+   * - ADDR
+     - Word aligned
+     - Word aligned, the load's word
+   * - LEN
+     - 0 to 3. A device write has LEN 0.
+     - 0
+   * - SIZE
+     - 2
+     - 2
+   * - BURST
+     - INCR
+     - INCR
+   * - LOCK, PROT
+     - 0
+     - 0
+   * - CACHE
+     - ``4'b0010`` (normal), ``4'b0000`` (device region)
+     - ``4'b0010`` (normal), ``4'b0000`` (device region)
+   * - Beats
+     - Every beat of a burst lies in the same 4 KiB page. WSTRB of a beat is the byte mask of its
+       journal entry, WLAST marks the last beat.
+     - One
+
+A W beat may be presented before, with or after its AW, as AXI4 allows. Memory must answer
+writes and reads in order per ID, as AXI4 requires. Every access is non-bufferable, because the
+ordering of device writes below relies on each B response coming from the final destination.
+
+Writes
+~~~~~~
+
+The drain engine writes validated journal entries in ring order. Up to 4 consecutive validated
+normal entries of one ring with sequential word addresses, inside one 4 KiB page, go out as one
+INCR burst. Up to 8 write transactions can be outstanding, all on ID 0, so their B responses
+return in order. An entry stays in the journal, and keeps answering loads, until the B response
+of its transaction arrives.
+
+A device entry is always a single beat. Its AW is issued only when no write is outstanding, and
+the next AW waits for its B response. Device writes therefore stay ordered with the memory writes
+around them, whatever the interconnect does between slaves.
+
+In split mode the two rings are served round-robin. The order between writes of different rings
+is free, and the beats of one burst always come from one ring.
+
+A B response of SLVERR or DECERR is logged with the address of the transaction, counted, and sets
+the DRAIN_ERR interrupt status. The entries of that transaction are freed all the same, because a
+validated store cannot be rolled back. No write is repeated.
+
+Reads
+~~~~~
+
+A normal load reads memory only when some lane it needs cannot be supplied from the journal, and
+only after its journal lookup. An RRESP of SLVERR or DECERR is passed to the core in RRESP and is
+not logged. A memory response owed to a load that was squashed by a rollback is dropped when it
+arrives. A device load is described in `Device regions`_.
+
+BREADY and RREADY can be low for any number of cycles. There is no limit on how long memory may
+take to answer.
+
+Modes
+-----
+
+The block runs in lockstep or split mode (CTRL.MODE). The mode can only change in the
+configuration window.
+
+.. list-table:: Modes
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Item
+     - Lockstep
+     - Split
+   * - Contexts
+     - One (context 0) for both cores
+     - One per core, context c for core c
+   * - Journal
+     - One ring of 128 entries
+     - One ring of 64 entries per core
+   * - Errors detected
+     - Commit and AXI request mismatch, parity input of either core, pending-store check, ECC
+       and journal state
+     - The core's own parity input, its pending-store check, ECC and journal state
+   * - Core 1 data port
+     - Responses mirror core 0's two cycles later, requests are compared
+     - Independent port
+   * - Core 1 restore port
+     - See `Restore port`_
+     - Independent
+   * - Checkpoint
+     - File 0 restores both cores
+     - File c restores core c
+
+Epochs and validation points
+----------------------------
+
+Each context has one open epoch. A VP closes it: every open journal entry of the context becomes
+validated, the checkpoint log of the context is merged into its checkpoint, and the restart PC
+becomes the next PC of the last aligned commit. All three happen in the same cycle, so a VP never
+stalls a core.
+
+Triggers
+~~~~~~~~
+
+A VP is asked for when one of the following triggers is pending for the context:
+
+.. list-table:: VP triggers
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Trigger
+     - Raised when
+   * - Interval
+     - The aligned retired instructions since the last VP reach INTERVAL (16 to 1024)
+   * - Watermark
+     - The ring holds at least WATERMARK entries (WATERMARK/2 per ring in split mode) and the
+       open epoch is not empty
+   * - Device load
+     - A device load waits at the context's port
+   * - Device store
+     - A device store of the context has been accepted (counted in CNT_VP_DEVICE)
+   * - Trap or SYSTEM
+     - An aligned commit has ``trap`` set or is a SYSTEM instruction
+   * - Drain
+     - COMMAND.DRAIN was written
+   * - Force
+     - COMMAND.FORCE_VP was written. The trigger stays pending through rollbacks until the VP.
+
+Conditions
+~~~~~~~~~~
+
+A VP is taken in a cycle in which a trigger is pending and all of the following hold, counting
+the aligned commit of that cycle:
+
+* The pending-store queue of every core of the context is empty, so every store accepted on AXI
+  has been seen on the aligned stream.
+* No store of the context waits in the core-port queue or is in the journal's insert pipeline or
+  in-flight store table, so every accepted store has been written into the journal.
+* No decode of an open entry of the context is in flight.
+* No error of the context is flagged in that cycle.
+
+An error flagged in the same cycle as a VP wins. The epoch is then discarded and nothing is
+merged.
+
+When a trigger has waited 8 cycles without the conditions holding, the context's ports hold new
+writes (AWREADY low) until the VP is taken. This bounds the deferral. Loads are not held.
+
+A trap or SYSTEM commit also halts the core right after that commit (see `Restore port`_), so the
+VP follows within a few cycles. The reason is given in `Errors`_.
+
+Commit of the VP cycle
+~~~~~~~~~~~~~~~~~~~~~~
+
+The aligned commit of the VP cycle belongs to the closing epoch. Its register write goes into the
+checkpoint that the VP creates, and its next PC is the restart PC. Every checkpoint word that is
+dirty or written in the VP cycle is merged, and the clear of its dirty bit wins over the set of
+the same cycle.
+
+Epoch membership
+~~~~~~~~~~~~~~~~
+
+For a VP of a context in cycle t:
+
+* A store accepted on the context's port before cycle t belongs to the closing epoch. A store
+  accepted in cycle t or later belongs to the next epoch. In lockstep the port is core 0's.
+* A commit record presented in cycle t-1 or earlier belongs to the closing epoch (split mode, and
+  core 1 in lockstep). For core 0 in lockstep the bound is cycle t-3.
+
+Store journal
+-------------
+
+The journal holds 128 entries. In lockstep they form one ring. In split mode each core's context
+gets a ring of 64 entries. Every store accepted on a core port goes into the open epoch of its
+context:
+
+* A normal store to a word that already has an open normal entry in the same context coalesces
+  into it. The bytes under the store's strobes replace the entry's bytes, and the entry's mask
+  becomes the union of both.
+* Otherwise the store allocates a new entry at the tail of the ring. Entries drain in allocation
+  order.
+* A device store is never coalesced. It always allocates its own entry.
+
+A context therefore has at most one open entry per word address, and an epoch drains as its
+entries in allocation order, each carrying the newest bytes of its word in that epoch. Stores that
+coalesce within one epoch reach memory as one write. Each entry is protected by a (75,67) Hsiao
+SEC-DED code over word address, mask, device flag and data, and each tag has a parity bit.
+
+When the ring holds WATERMARK entries or more and the open epoch is not empty, the watermark
+trigger asks for an early VP. The VP is taken even while the core waits at AWREADY on a full
+ring, because a store that has not been accepted does not block it. A full journal with memory
+stalled therefore holds the core until the drain frees entries, and loses nothing.
+
+Loads
+-----
+
+A normal load is looked up against every valid entry of its context. Each lane it needs takes its
+value from the first source in this list that has it:
+
+1. The newest store of the same core that has not yet been written into the journal (the in-flight
+   store table).
+2. The open entry of the word.
+3. The newest validated entry of the word, if its mask has the lane.
+4. Memory.
+
+When a lane would come from memory while an older validated entry has that byte, the load waits
+until the older entry has drained, and then reads memory. The result is that every lane of a load
+answer holds the newest byte stored to it by the load's own context before the load was accepted,
+or, if the context has never stored to that byte or its store has drained, the byte in memory.
+A store accepted in the same cycle as the load counts as before it. Stores accepted after the
+load are never seen by it.
+
+A load may need two journal reads, one for the open entry and one for the newest validated entry.
+When both entries sit in the same SRAM bank the load takes one cycle more. In split mode that is
+always the case, in lockstep entry i sits in bank i mod 2.
+
+An ECC error found while a load reads the journal is handled as in `Errors`_. The load answer
+carries the corrected data.
+
+Load latency
+~~~~~~~~~~~~
+
+The load latency is counted from the cycle of the AR handshake to the cycle of the R handshake,
+with RREADY high. It is made of the core-port queue,
+the two-stage journal match, the journal SRAM read (2 cycles, the macro output is registered),
+the decode and merge, and the memory read where one is needed.
+
+.. list-table:: Load latency in cycles
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Sources of the needed lanes
+     - Latency (measured)
+   * - In-flight store table only
+     - 6
+   * - One journal entry
+     - 9
+   * - Open and validated entry, different banks
+     - 9
+   * - Open and validated entry, same bank
+     - 10
+   * - Memory only
+     - 9 + L
+   * - Memory and journal
+     - 9 + L
+
+L is the memory's read latency, from its AR handshake to its R handshake. The figures are the
+smallest seen by the reference model of the testbench with the journal otherwise idle. A load
+whose lane must wait for an older validated entry to drain takes as long as that drain, which
+depends on the memory's write latency.
+
+Device regions
+--------------
+
+Four regions (REGIONn_BASE and REGIONn_SIZE, in 4 KiB pages) mark non-idempotent addresses. An
+address is a device address when its page lies in a region with a size other than 0. Device
+accesses must be single transfers. The block guarantees that each device access of the program
+happens exactly once at the device, whatever rollbacks occur.
+
+Device stores
+~~~~~~~~~~~~~
+
+A device store is accepted into the journal like any store, is never coalesced or forwarded, and
+drains once after its epoch has been validated, as a single beat with no other write outstanding.
+An accepted device store is a VP trigger. While a context has an open device entry, every later
+store of the context is held at AWREADY until the VP. A later normal store to a word therefore
+can never be coalesced ahead of the earlier device write, and a second device store to the same
+address never needs a second open entry.
+
+A device store discarded by a rollback never reaches the device. Its re-execution is stored
+again.
+
+Device loads
+~~~~~~~~~~~~
+
+A device load is held at the core port. It raises the device trigger, so the context takes a VP
+(the core stalls on the load, so it quiesces). The block then waits until the context has no
+entry left in the journal. Because an entry leaves the journal only with the B response of its
+write, none of the context's writes is outstanding then. In lockstep it also waits until core 1's
+matching request has compared equal. Only then is the read issued on the memory port.
+
+A replay entry of the context, holding the load's address, is allocated when the read is issued.
+The response fills it and is returned to the core. A rollback never drops that response.
+
+* If a rollback occurs before the load has been validated, the re-executed load matches the
+  replay entry, waits for the fill if the device has not answered yet, and is answered from the
+  entry with no device access.
+* A replay entry that has answered a load is marked consumed, and a rollback clears that mark. A
+  consumed entry answers nothing. A new device load of the context waits for the VP that releases
+  the entry and then goes to the device as above.
+* The entry is released at the first VP taken after the load's commit is on the aligned stream.
+* A re-executed device load whose address does not match an unconsumed replay entry is an error
+  (cause DEVICE_REPLAY). It rolls back like any error in open state.
+
+Drain handshake and mode change
+-------------------------------
+
+You change the mode, the interval and the device regions through the drain handshake:
+
+1. Write COMMAND.DRAIN. Every context of the mode raises halt toward its cores. When its cores are
+   halted, the context takes a VP (trigger drain), and the journal drains.
+2. When the journal is empty and every B response has arrived, STATUS.DRAINED rises and the
+   DRAINED interrupt status is set.
+3. While STATUS.DRAINED is 1 the configuration window is open. Write CTRL, INTERVAL and the
+   regions as needed. Writes to them at any other time get PSLVERR.
+4. Write COMMAND.RESUME. The block restores every core of the mode now in CTRL.MODE from its
+   checkpoint and restarts it. Entering lockstep restores both cores from file 0 and copies file 0
+   into file 1. Entering split restarts each core from its own file.
+
+An error during the handshake is recovered first, then the handshake goes on. While drained, both
+contexts are halted and their ports answer as in `Requests while a context does not run`_.
+
+Restore port
+------------
+
+.. list-table:: Restore record (``srr_restore_t``)
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``abort``
+     - 1
+     - Abandon every instruction in flight and halt
+   * - ``halt``
+     - 1
+     - Halt at the next instruction boundary
+   * - ``beat_valid``
+     - 1
+     - A restore beat is presented
+   * - ``beat_index_a``, ``beat_value_a``
+     - 5, 32
+     - First register of the beat and its value (index 0 is the PC)
+   * - ``beat_index_b``, ``beat_value_b``
+     - 5, 32
+     - Second register of the beat and its value
+   * - ``restart``
+     - 1
+     - Leave the halted state and run from ``restart_pc``, one-cycle pulse
+   * - ``restart_pc``
+     - 32
+     - Restart PC, valid with ``restart``
+
+Requirements on the core
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core must meet these bounds, which the recovery time depends on:
+
+* When ``abort`` is first high in cycle t, the core abandons every instruction in flight (a divide
+  included), stops retiring and issuing requests, and raises ``core_halted_i`` no later than cycle
+  t+2.
+* When ``halt`` is high, the core stops at its next instruction boundary, that is after the
+  instruction in progress retires, and raises ``core_halted_i``.
+* A halted core retires nothing and issues no AXI request. It stays halted until its restart,
+  whatever ``abort`` and ``halt`` do.
+* A halted core writes each beat's two registers (index 0 writes the PC) and ignores writes to x0.
+* On ``restart`` the core leaves the halted state and runs from ``restart_pc`` in the next cycle.
+* The core accepts (BREADY and RREADY high) and discards every response owed to it for requests it
+  issued before an abort.
+* At reset the core waits halted until its first restart.
+
+Behavior of the block
+~~~~~~~~~~~~~~~~~~~~~
+
+A restore is 16 beats in 16 consecutive cycles. Beat k carries checkpoint word 2k in ``a`` and
+word 2k+1 in ``b``, so beat 0 carries the PC and x1 and beat 15 carries x30 and x31. The restart
+follows one cycle after the last beat, with ``restart_pc`` equal to the PC of the checkpoint. The
+block sends beats only while the core is halted.
+
+The block holds ``halt`` high from the cycle it asks for a halt until the core has raised
+``core_halted_i``, and it lowers ``abort`` and ``halt`` of a core no later than the cycle of that
+core's restart. It resumes a halted core only with a restart, which may follow a restore or come
+alone (for example after the VP that follows a trap).
+
+In lockstep:
+
+* ``abort`` and the beats go to both cores in the same cycles.
+* Outside a rollback, ``halt`` toward core 1 is ``halt`` toward core 0 delayed by two cycles, so
+  that core 1 stops at the same instruction as core 0.
+* Core 1's restart comes two cycles after core 0's, with the same PC, which re-establishes the
+  stagger. File 0 supplies both cores.
+
+START boots every core of the mode: beats with zeros in x1 to x31 and the boot address as PC,
+then the restart at the boot address. The same values are written into the checkpoint. In
+lockstep both cores boot from BOOT_ADDR0.
+
+Errors
+------
+
+Every error is classed by whether it hit open (unvalidated) or validated data or state.
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Error (cause code)
+     - In open data or state
+     - In validated data or state
+   * - Commit mismatch (1), AXI request mismatch (2), lockstep only
+     - Rollback
+     - Not applicable
+   * - Core parity input (3)
+     - Rollback
+     - Not applicable
+   * - Pending-store check (4)
+     - Rollback
+     - Not applicable
+   * - Journal ECC, single bit (5)
+     - Rollback
+     - Corrected and logged
+   * - Journal ECC, double bit (6)
+     - Rollback
+     - Escalation
+   * - Tag parity (7)
+     - Rollback
+     - Tag repair, or escalation if the repair decode is uncorrectable
+   * - Checkpoint ECC (8)
+     - Scrub correction of a single error in a log slot, rollback on a double error
+     - Correction of a single error, escalation on a double error
+   * - Journal state cross-check (9)
+     - Escalation
+     - Escalation
+   * - SLVERR or DECERR on a drain write (10)
+     - Not applicable
+     - Logged, interrupt, entry freed
+   * - Rollbacks of one epoch above RETRY_LIMIT (11)
+     - Escalation
+     - Not applicable
+   * - Any error after a trap or SYSTEM commit, before its VP (12)
+     - Escalation
+     - Not applicable
+   * - Device replay mismatch (13)
+     - Rollback
+     - Not applicable
+
+The error flag of an error is the cycle in which the block detects it. A parity input that is
+high in cycle t is flagged together with the commit record that the core presents in cycle t,
+that is, in the cycle in which that record reaches the aligned stream (t+1, or t+3 for core 0 in
+lockstep). No VP of the context can be taken in that cycle, so the record of cycle t always
+belongs to the epoch that the error discards.
+
+Retry limit
+~~~~~~~~~~~
+
+Each context counts the rollbacks of its current epoch, from zero at its VP. An error that would
+roll back when the count already equals RETRY_LIMIT escalates instead and is logged with cause
+11. With RETRY_LIMIT at 0 every such error escalates.
+
+Trap and SYSTEM window
+~~~~~~~~~~~~~~~~~~~~~~
+
+CSR state is outside the checkpoint, so an epoch that holds a trap or SYSTEM instruction cannot be
+executed again. An error that would roll back escalates instead (cause 12) if either core of the
+context has retired a trap or SYSTEM instruction since the VP that the rollback would return to.
+The records counted are those of the open epoch by the rules of `Epoch membership`_, together
+with every record that a core of the context presents after the error until it has raised
+``core_halted_i``. Records still in the stagger line when the abort takes effect count as well.
+
+Recovery
+~~~~~~~~
+
+A rollback of a context runs as follows. The block registers the error, raises ``abort`` toward
+the context's cores, discards the open epoch (the open journal entries and the checkpoint log),
+drops every request of the context in the core-port queue, the insert pipeline and the in-flight
+store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
+and restarts the cores. The drain keeps running during the whole rollback.
+
+From the cycle the error is registered until the restart of each core, the core's port:
+
+* accepts every request of its own core at once, whatever the journal space or a deferral hold,
+  and answers it with no side effect, and
+* still answers every read or write that it accepted before the rollback, before the restart.
+
+The response code and read data of these answers carry no meaning, and the core discards them.
+The commit records of the context, those still in the stagger line included, are ignored. A
+memory response owed to a squashed load is dropped when it arrives. A device read already issued
+is not squashed (see `Device loads`_).
+
+From the error flag to the restart of the last core of the context takes 48 cycles or fewer,
+whatever the drain backlog. An error of the context that would roll back and is flagged during
+the restore (a parity input of one of its cores, for example) starts the beats again without a
+new abort, and the 48-cycle bound then runs from that latest flag. A single error in the
+checkpoint stream is corrected on the fly, and a double error escalates.
+
+Escalation
+~~~~~~~~~~
+
+On escalation the block stops the drain, aborts and halts both cores, logs the address and
+cause, and raises ``reset_request_o`` and the ESCALATION interrupt, holding both until reset.
+Every beat of a write is decoded before its AWVALID, so no AWVALID rises after the error flag.
+Writes already presented complete as AXI4 requires.
+
+After escalation the journal is frozen, and both ports answer as in `Requests while a context
+does not run`_.
+
+Requests while a context does not run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A context does not run while it is HALTED after reset, DRAINED, or ESCALATED. Its cores are
+halted and should issue nothing. If a request arrives on a port of such a context all the same,
+the port accepts it and answers it with no side effect, as during a rollback.
+
+Checker self-test
+-----------------
+
+Before the first START, with the cores halted and the journal empty, you can put the checkers in
+self-test (CTRL.SELFTEST). The Hsiao decoders of each code and the lockstep comparator then take
+their inputs from the self-test registers instead of the live paths. A pattern is encoded, up to
+two bit positions are flipped, and the result is broadcast to every decoder instance of that code.
+The comparator gets a pattern and the same pattern with one chosen bit flipped. Each checker's
+verdict (error class, syndrome, corrected data match, mismatch flag) is captured in its result
+register and does not trigger recovery. The decoder instances are the ones that serve the live
+paths, so the self-test exercises the logic that runs. The registers are described in
+`Self-test registers`_.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome of requests on one address or resource
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A store and a load of one core to one word, accepted in the same cycle
+     - The store comes first. The load returns the stored bytes.
+   * - A store followed in the next cycle by a load of the same word
+     - The load returns the stored bytes (from the in-flight store table).
+   * - Two partial stores of one core to one word, one cycle apart
+     - Both coalesce into one entry in order. The later store's bytes win where they overlap and
+       no byte of the earlier one is lost.
+   * - A load needing bytes from the open epoch, a validated entry and memory
+     - Each lane takes the newest byte, by the priority in `Loads`_.
+   * - A load needing two entries in the same bank
+     - One extra cycle of latency. The data is the same.
+   * - A load of a word whose validated entry is being drained
+     - The entry answers until its B response frees it. Once freed, memory holds the value.
+   * - A lane whose newest store lies in an older validated entry than the newest validated match
+     - The load waits until the older entry drains, then reads memory.
+   * - Stores of core 0 and core 1 to one word in split mode
+     - The order at memory is free. Each core's loads see its own store until it drains.
+   * - A store accepted in the cycle of a VP
+     - The store belongs to the next epoch.
+   * - An error flagged in the cycle of a VP
+     - The error wins. No VP is taken and the epoch is discarded.
+   * - Two errors of one context in the same cycle
+     - One rollback or one escalation. Escalation wins. The log keeps one of them (see
+       `Error log`_).
+   * - An error during a restore
+     - The beats start again without a new abort. Recovery ends 48 cycles or less after the
+       latest flag.
+   * - Any store after an accepted device store of the same context, same epoch
+     - Held at AWREADY until the VP, then stored into the next epoch. A second device store to
+       the same word reaches the device after the first, and both reach it once.
+   * - A device load while the context has journal entries or writes outstanding
+     - The load is held until the VP has been taken and the journal of the context is empty.
+   * - A device read outstanding at a rollback
+     - The response fills the replay entry. The re-executed load is answered from it, and the
+       device is read once.
+   * - A load or store accepted before a rollback and not yet answered
+     - Answered before the restart with no meaning, and discarded by the core.
+   * - A full journal while memory stalls
+     - The core is held at AWREADY. Nothing is lost or reordered when memory resumes.
+   * - SLVERR on a drain write
+     - The entries of that write are freed, the error is logged and counted, the interrupt status
+       is set. Later writes drain as usual.
+   * - A drain, a load lookup and an insert on one SRAM bank in one cycle
+     - The bank serves one access per cycle. The order of service is free, but the drain is
+       never starved while the journal is full, and no result changes.
+   * - A write to an RWC register outside the configuration window
+     - PSLVERR. The register keeps its value.
+   * - COMMAND.DRAIN during a rollback
+     - The rollback completes first, then the handshake proceeds.
+   * - An APB write and a hardware event on one status bit or counter in one cycle
+     - See `Registers`_: a status bit stays set, a counter is cleared and the event is not
+       counted.
+
+Registers
+---------
+
+The register block is an APB4 slave with a 12-bit address space and 32-bit registers. Every
+transfer completes with no wait states (PREADY is always high once the block is out of reset).
+You address registers by byte offset, and every offset is a multiple of 4. The C header
+``sw/srr_regs.h`` gives the same offsets and fields.
+
+The block answers PSLVERR, and changes nothing, for any of the following transfers:
+
+* an address that is not in the map below, or an address with bits 1:0 not zero,
+* a write whose PSTRB is not ``4'b1111``,
+* a write to a read-only register (every RO register below, except the counters),
+* a write that the rules of the register break (an interval out of range, a configuration write
+  outside the configuration window, an illegal command).
+
+Reads never fail on a mapped address. PPROT is ignored. A read of a write-only field returns 0.
+
+Access types used in the tables:
+
+===== ===========================================================================
+Type  Meaning
+===== ===========================================================================
+RW    Read and write.
+RWC   Read and write, but only inside the configuration window (see below).
+RO    Read only. A write gets PSLVERR.
+W1C   Read, and write 1 to clear. Writing 0 has no effect.
+WP    Write-only pulse. The bit acts for one cycle and reads as 0.
+CNT   Read-only counter. A write of any value clears it to 0 (no PSLVERR).
+===== ===========================================================================
+
+Register map
+~~~~~~~~~~~~
+
+====== ==================== ====== ============ ================================================
+Offset Name                 Access Reset        Description
+====== ==================== ====== ============ ================================================
+0x000  ID                   RO     0x5352_0100  Block identifier and version
+0x004  CTRL                 RWC    0x0000_0000  Mode and self-test enable
+0x008  COMMAND              WP     0x0000_0000  Start, drain request, resume, force VP
+0x00C  STATUS               RO     0x0000_0000  Mode, context states, drained, escalated
+0x010  INTERVAL             RWC    0x0000_0100  Checkpoint interval in retired instructions
+0x014  WATERMARK            RW     0x0000_0060  Early-validation watermark in journal entries
+0x018  RETRY_LIMIT          RW     0x0000_0003  Rollbacks allowed per epoch
+0x01C  OCCUPANCY            RO     0x0000_0000  Journal entries in use now (both rings)
+0x020  BOOT_ADDR0           RW     0x0000_0000  Boot address of core 0
+0x024  BOOT_ADDR1           RW     0x0000_0000  Boot address of core 1
+0x040  REGION0_BASE         RWC    0x0000_0000  Device region 0, first page
+0x044  REGION0_SIZE         RWC    0x0000_0000  Device region 0, size in pages
+0x048  REGION1_BASE         RWC    0x0000_0000  Device region 1, first page
+0x04C  REGION1_SIZE         RWC    0x0000_0000  Device region 1, size in pages
+0x050  REGION2_BASE         RWC    0x0000_0000  Device region 2, first page
+0x054  REGION2_SIZE         RWC    0x0000_0000  Device region 2, size in pages
+0x058  REGION3_BASE         RWC    0x0000_0000  Device region 3, first page
+0x05C  REGION3_SIZE         RWC    0x0000_0000  Device region 3, size in pages
+0x080  ERR_INFO             RO/W1C 0x0000_0000  First logged error: valid, cause, context, syndrome
+0x084  ERR_ADDR             RO     0x0000_0000  First logged error: address
+0x088  ERR_COUNT            CNT    0x0000_0000  Cycles with at least one error reported
+0x090  IRQ_STATUS           W1C    0x0000_0000  Interrupt causes
+0x094  IRQ_ENABLE           RW     0x0000_0010  Interrupt enables
+0x100  ST_J_PATTERN0        RW     0x0000_0000  Journal-code self-test info bits 31:0
+0x104  ST_J_PATTERN1        RW     0x0000_0000  Journal-code self-test info bits 63:32
+0x108  ST_J_PATTERN2        RW     0x0000_0000  Journal-code self-test info bits 66:64
+0x10C  ST_J_FLIP            RW     0x0000_0000  Journal-code flip positions and enables
+0x110  ST_C_PATTERN         RW     0x0000_0000  Checkpoint-code self-test data
+0x114  ST_C_FLIP            RW     0x0000_0000  Checkpoint-code flip positions and enables
+0x118  ST_CMP_PATTERN       RW     0x0000_0000  Comparator self-test pattern
+0x11C  ST_CMP_FLIP          RW     0x0000_0000  Comparator flip position and enable
+0x140  ST_J_RESULT0..7      RO     0x0000_0000  Journal-code decoder results, 8 slots, stride 4
+0x160  ST_C_RESULT0..7      RO     0x0000_0000  Checkpoint-code decoder results, 8 slots, stride 4
+0x180  ST_CMP_RESULT        RO     0x0000_0000  Comparator result
+0x200  CNT_COMMIT0          CNT    0x0000_0000  Aligned commits of context 0
+0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
+0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
+0x214  CNT_VP_WATERMARK     CNT    0x0000_0000  VPs by the watermark trigger
+0x218  CNT_VP_DEVICE        CNT    0x0000_0000  VPs by a device load
+0x21C  CNT_VP_SYSTEM        CNT    0x0000_0000  VPs by a trap or SYSTEM commit
+0x220  CNT_VP_DRAIN         CNT    0x0000_0000  VPs by the drain handshake
+0x224  CNT_VP_FORCE         CNT    0x0000_0000  VPs forced by COMMAND.FORCE_VP
+0x244  CNT_RB_COMMIT        CNT    0x0000_0000  Rollbacks, commit mismatch (cause 1)
+0x248  CNT_RB_AXI           CNT    0x0000_0000  Rollbacks, AXI request mismatch (cause 2)
+0x24C  CNT_RB_PARITY        CNT    0x0000_0000  Rollbacks, core parity input (cause 3)
+0x250  CNT_RB_STORE         CNT    0x0000_0000  Rollbacks, pending-store check (cause 4)
+0x254  CNT_RB_JSINGLE       CNT    0x0000_0000  Rollbacks, single ECC error in open entry (cause 5)
+0x258  CNT_RB_JDOUBLE       CNT    0x0000_0000  Rollbacks, double ECC error in open entry (cause 6)
+0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag parity in open entry (cause 7)
+0x260  CNT_RB_CHECKPOINT    CNT    0x0000_0000  Rollbacks, checkpoint log ECC (cause 8)
+0x274  CNT_RB_REPLAY        CNT    0x0000_0000  Rollbacks, device replay mismatch (cause 13)
+0x280  CNT_CORRECTED        CNT    0x0000_0000  Cycles with a corrected error in validated data
+0x284  CNT_UNCORRECTABLE    CNT    0x0000_0000  Cycles with an uncorrectable error
+0x288  CNT_SLVERR           CNT    0x0000_0000  SLVERR or DECERR responses on drain writes
+0x28C  CNT_FULL_STALL0      CNT    0x0000_0000  Cycles core 0 was held for lack of journal space
+0x290  CNT_FULL_STALL1      CNT    0x0000_0000  Cycles core 1 was held for lack of journal space
+0x294  PEAK_OCCUPANCY       CNT    0x0000_0000  Highest journal occupancy seen
+====== ==================== ====== ============ ================================================
+
+Configuration window
+~~~~~~~~~~~~~~~~~~~~
+
+The mode, the interval and the device regions (the RWC registers) can only change while every
+core is halted. That is the case before the first START after reset, and while STATUS.DRAINED
+is 1. A write to an RWC register at any other time gets PSLVERR and leaves the register as it
+was, even if the written value equals the old one. WATERMARK, RETRY_LIMIT, BOOT_ADDR0/1, the
+interrupt enables and the self-test registers can be written at any time.
+
+A typical mode change therefore runs as follows: write COMMAND.DRAIN, wait until STATUS.DRAINED
+is 1 (or take the DRAINED interrupt), write CTRL, INTERVAL and the regions, then write
+COMMAND.RESUME.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+**CTRL (0x004)**
+
+===== =========== ====== =====================================================================
+Bits  Field       Reset  Description
+===== =========== ====== =====================================================================
+0     MODE        0      0 lockstep, 1 split
+1     SELFTEST    0      1 puts the checkers in self-test (only before the first START)
+31:2  reserved    0      Write 0, read 0
+===== =========== ====== =====================================================================
+
+A write that sets SELFTEST after the first START gets PSLVERR. While SELFTEST is 1 the Hsiao
+decoders and the lockstep comparator take their inputs from the self-test registers, their
+verdicts are captured in the result registers, and no error from them reaches recovery.
+
+**COMMAND (0x008)**
+
+===== =========== =========================================================================
+Bit   Field       Legal when
+===== =========== =========================================================================
+0     START       Before the first START, with CTRL.SELFTEST at 0
+1     DRAIN       After START, not escalated, no drain request outstanding
+2     RESUME      STATUS.DRAINED is 1 and not escalated
+3     FORCE_VP    After START, not escalated, no drain request outstanding
+31:4  reserved    Write 0
+===== =========== =========================================================================
+
+A write must set exactly one bit. A write with no bit, more than one bit, a reserved bit, or a
+bit that is not legal at that moment gets PSLVERR and has no effect. A drain request is
+outstanding from the DRAIN write until the RESUME write.
+
+START loads every core of the mode with zeros in x1 to x31 and its boot address as PC, writes
+the same state into the checkpoint and lets the cores run. In lockstep both cores start at
+BOOT_ADDR0. DRAIN makes every context of the mode take a VP, halts its cores, and waits until
+the journal is empty and every drain write has its B response. STATUS.DRAINED then rises.
+RESUME restores every core from its checkpoint in the mode that CTRL.MODE now holds and
+restarts it. Entering lockstep restores both cores from the checkpoint of core 0. FORCE_VP
+raises the force trigger of every context of the mode. The trigger stays pending until that
+context takes its next VP, and a rollback does not clear it.
+
+**STATUS (0x00C)**
+
+====== ============ ======================================================================
+Bits   Field        Description
+====== ============ ======================================================================
+0      MODE         Mode in use (0 lockstep, 1 split)
+1      DRAINED      The drain handshake has completed and RESUME has not been written
+2      ESCALATED    Escalation happened; holds until reset, as does the reset request
+3      STARTED      START has been written since reset
+4      DRAIN_REQ    A drain request is outstanding
+10:8   CTX0_STATE   State of context 0
+14:12  CTX1_STATE   State of context 1 (HALTED in lockstep)
+31:15  reserved     Read 0
+====== ============ ======================================================================
+
+Context state codes:
+
+===== ============ ===================================================================
+Code  Name         Meaning
+===== ============ ===================================================================
+0     HALTED       Waiting for START after reset
+1     RUNNING      Cores of the context run
+2     ABORTING     Rollback started, waiting for the abort acknowledge
+3     RESTORING    Restore beats under way (boot, rollback or resume)
+4     DRAINING     Drain request seen, context halting or journal draining
+5     DRAINED      Context halted at a VP with its journal empty
+6     ESCALATED    Context stopped by escalation
+===== ============ ===================================================================
+
+Epoch parameters
+~~~~~~~~~~~~~~~~
+
+**INTERVAL (0x010)**, bits 10:0. A VP is triggered when the number of aligned retired
+instructions of a context since its last VP reaches INTERVAL. Legal values are 16 to 1024. A
+write of any other value gets PSLVERR. Bits 31:11 read 0.
+
+**WATERMARK (0x014)**, bits 7:0. The watermark trigger of a context is raised when its ring
+holds at least WATERMARK entries (WATERMARK/2, rounded down, per ring in split mode) and its open
+epoch is not empty. Legal values are 1 to 128, other values get PSLVERR.
+
+**RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch RETRY_LIMIT times.
+The next error of that epoch escalates and is logged with cause 11 (retry limit). With 0 every
+error that would roll back escalates instead. A VP starts a new count.
+
+**OCCUPANCY (0x01C)**, bits 7:0, the number of occupied journal entries of both rings in the
+previous cycle.
+
+**BOOT_ADDR0/1 (0x020, 0x024)**, bits 31:2. Bits 1:0 read 0 and ignore writes. Each value is used
+at START only.
+
+Device region registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Region n covers the 4 KiB pages from REGIONn_BASE.PAGE to REGIONn_BASE.PAGE + REGIONn_SIZE.PAGES
+minus one. An address belongs to a device region when its page lies in any enabled region. A
+region with size 0 is off. You must keep BASE + SIZE at or below 2^20.
+
+============= ====== ========= ================================================================
+Register      Bits   Field     Description
+============= ====== ========= ================================================================
+REGIONn_BASE  31:12  PAGE      First page (address bits 31:12); bits 11:0 read 0
+REGIONn_SIZE  19:0   PAGES     Number of pages; 0 turns the region off; bits 31:20 read 0
+============= ====== ========= ================================================================
+
+Error log
+~~~~~~~~~
+
+The log holds the first error reported since it was last cleared. It is filled from every
+error that the sequencer reports, whether it is corrected, rolled back, logged only or
+escalated. When several errors arrive in the same cycle, the log takes the one that escalates,
+else one that rolls back, else one of the others. Among equal ones context 0 comes first, and
+which unit's report is taken among those is not specified. An error that exceeds the retry
+limit is logged with cause 11, and an error inside the trap or SYSTEM window with cause 12,
+each with the address and syndrome of the original report.
+
+**ERR_INFO (0x080)**
+
+====== ============== ==========================================================================
+Bits   Field          Description
+====== ============== ==========================================================================
+3:0    CAUSE          Error cause code (table below)
+4      CONTEXT        Context that reported it
+5      VALIDATED      1 when the error was in validated data or state
+6      UNCORRECTABLE  1 when the error could not be corrected
+15:8   SYNDROME       Hsiao syndrome for ECC errors, 0 otherwise
+30:16  reserved       Read 0
+31     VALID          1 when the log holds an error. W1C: writing 1 clears the whole log and
+                      re-arms it. An error in the same cycle as the clear is logged.
+====== ============== ==========================================================================
+
+**ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
+journal and drain errors, the store address for a pending-store mismatch, and 0 where no address
+applies.
+
+**ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
+depend on the log being valid.
+
+Error cause codes:
+
+===== ====================== ==========================================================
+Code  Name                   Source
+===== ====================== ==========================================================
+1     COMMIT_MISMATCH        Lockstep commit compare
+2     AXI_MISMATCH           Lockstep AXI request compare
+3     PARITY                 Core parity input
+4     STORE_CHECK            Pending-store check
+5     JOURNAL_SINGLE         Journal ECC, single bit
+6     JOURNAL_DOUBLE         Journal ECC, double bit
+7     TAG_PARITY             Journal tag parity
+8     CHECKPOINT_ECC         Checkpoint ECC
+9     JOURNAL_STATE          Journal written and validated bits against the pointers
+10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write
+11    RETRY_LIMIT            Rollbacks of one epoch above RETRY_LIMIT
+12    SYSTEM_WINDOW          Error after a trap or SYSTEM commit, before its VP
+13    DEVICE_REPLAY          Re-executed device load does not match the replay entry
+===== ====================== ==========================================================
+
+Interrupts
+~~~~~~~~~~
+
+irq_o is high while any bit of IRQ_STATUS is set whose bit in IRQ_ENABLE is also set. A status
+bit is set by its event and cleared by writing 1 to it. When the event and the clear fall in the
+same cycle, the bit stays set.
+
+============ ====== ============ ==============================================================
+Bit          Status Enable       Event
+============ ====== ============ ==============================================================
+0 ROLLBACK   W1C    RW, reset 0  A context started a rollback
+1 CORRECTED  W1C    RW, reset 0  A corrected error in validated data
+2 DRAIN_ERR  W1C    RW, reset 0  SLVERR or DECERR on a drain write
+3 DRAINED    W1C    RW, reset 0  STATUS.DRAINED rose
+4 ESCALATION RO     RO, reads 1  Escalation; cannot be cleared or masked, holds until reset
+============ ====== ============ ==============================================================
+
+Bits 31:5 of both registers read 0.
+
+Self-test registers
+~~~~~~~~~~~~~~~~~~~
+
+Self-test runs while CTRL.SELFTEST is 1, before the first START, with the cores halted and the
+journal empty. The block encodes the pattern of each code, flips the enabled bit positions of
+the code word, and feeds the result to every decoder instance of that code. The lockstep
+comparator gets the comparator pattern on one side and the same pattern with the chosen bit
+flipped on the other. Every decoder and the comparator report into their own result register.
+Results are captured in every cycle while CTRL.SELFTEST is 1 and hold while it is 0. Read them
+no earlier than 4 cycles after the access phase of the last write to a self-test register.
+
+Code word bit numbering, as used by the flip positions: the journal code word is the packed
+``srr_journal_code_t``, bits 7:0 check and bits 74:8 the 67 info bits (``srr_journal_info_t``:
+word address, mask, device flag, data, from the top). The checkpoint code word has bits 6:0 check
+and bits 38:7 data. The comparator record is the packed ``srr_commit_t`` (204 bits, bit 0 is the
+trap flag), and its bit i is comparator pattern bit i mod 32.
+
+============ ===== ====== =================================================================
+Register     Bits  Field  Description
+============ ===== ====== =================================================================
+ST_J_FLIP    6:0   POS0   First flipped bit (0 to 74)
+ST_J_FLIP    7     EN0    Flip POS0
+ST_J_FLIP    14:8  POS1   Second flipped bit (0 to 74)
+ST_J_FLIP    15    EN1    Flip POS1
+ST_C_FLIP    5:0   POS0   First flipped bit (0 to 38)
+ST_C_FLIP    7     EN0    Flip POS0
+ST_C_FLIP    13:8  POS1   Second flipped bit (0 to 38)
+ST_C_FLIP    15    EN1    Flip POS1
+ST_CMP_FLIP  7:0   POS    Flipped record bit (0 to 203)
+ST_CMP_FLIP  8     EN     Flip POS
+============ ===== ====== =================================================================
+
+A write of a position outside the code word or record gets PSLVERR. Positions equal to each
+other with both enables set flip that bit twice, so the word is sent clean. ST_J_PATTERN2 holds
+bits 2:0 only, and the unused upper bits of the flip registers read 0.
+
+Result registers (ST_J_RESULTk, ST_C_RESULTk):
+
+====== ============ =========================================================================
+Bits   Field        Description
+====== ============ =========================================================================
+1:0    CLASS        0 clean, 1 corrected, 2 double
+2      DATA_MATCH   The corrected info bits equal the pattern
+15:8   SYNDROME     Syndrome (bits 14:8 for the checkpoint code)
+====== ============ =========================================================================
+
+ST_CMP_RESULT bit 0 (MISMATCH) is 1 when the comparator reported a difference.
+
+Result slots and the decoder instances that feed them:
+
+==== ============================== =================================================
+Slot ST_J_RESULTk                   ST_C_RESULTk
+==== ============================== =================================================
+0    Forwarding, bank 0 read        Restore streamer, word a
+1    Forwarding, bank 1 read        Restore streamer, word b
+2    Drain read-out                 Scrubber, file 0
+3    Journal merge read             Scrubber, file 1
+4    Journal tag repair             not used
+5-7  not used                       not used
+==== ============================== =================================================
+
+A slot that is not used reads 0.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. A write of any value clears it.
+When a write and an event fall in the same cycle, the counter is cleared and that event is not
+counted.
+
+* CNT_COMMIT0/1 count valid aligned commit records of the context, re-executed ones included,
+  squashed ones not. In lockstep context 1 does not count.
+* CNT_VP_* count VPs of both contexts by trigger. When several triggers are pending at a VP,
+  the VP counts under the first of FORCE, DRAIN, SYSTEM, DEVICE, WATERMARK, INTERVAL. Two VPs
+  in one cycle with the same trigger add 2.
+* CNT_RB_* count rollbacks of both contexts by the cause code of the error that started them. A
+  restart of a restore after a second error is not a new rollback.
+* CNT_CORRECTED counts cycles with at least one corrected error in validated data (journal or
+  checkpoint).
+* CNT_UNCORRECTABLE counts cycles with at least one uncorrectable error in validated data.
+* CNT_SLVERR counts drain write responses with SLVERR or DECERR.
+* CNT_FULL_STALL0/1 count cycles in which the core's port had a write presented and refused it
+  only for lack of journal space.
+* PEAK_OCCUPANCY holds the highest value OCCUPANCY has taken since reset or its last clear.
+
+Verification observation points
+-------------------------------
+
+A testbench drives and observes the ports above. In addition it may observe two epoch events
+inside the block by hierarchical reference, and no other internal signal:
+
+.. list-table:: Observation points
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Signal
+     - Meaning
+   * - ``u_sequencer.seq_journal_validate_o[ctx]``
+     - A VP of context ctx in this cycle
+   * - ``u_sequencer.seq_journal_discard_o[ctx]``
+     - A rollback of context ctx in this cycle (its open epoch is discarded)
+
+The rules of `Epoch membership`_ tie these events to the stores and commit records seen at the
+ports. A validate and a discard never come together for one context.
