@@ -104,6 +104,7 @@ module srr_core_port
 
   logic                                          write_presented;
   logic                                          write_is_burst;
+  logic                                          write_unsupported;
   logic                                          write_ok;
   logic                                          write_accept;
   logic                                          store_accept;
@@ -114,6 +115,7 @@ module srr_core_port
   logic                                          write_burst_done;
 
   logic                                          read_is_burst;
+  logic                                          read_unsupported;
   logic                                          read_ok;
   logic                                          read_accept;
   logic                                          load_accept;
@@ -178,19 +180,21 @@ module srr_core_port
   // Accept writes
   assign write_presented = core_req.aw_valid && core_req.w_valid && !write_burst_active_q;
   assign write_is_burst = (core_req.aw.len != '0);
+  assign write_unsupported = write_is_burst || (core_req.aw.size > AxiSizeWord);
   assign write_ok = serving && !write_response_full &&
-      (squash || write_is_burst ||
+      (squash || write_unsupported ||
        (!queue_full && journal_port_store_space_i && !seq_port_hold_writes_i));
   assign write_accept = write_presented && write_ok;
-  assign store_accept = write_accept && !write_is_burst && !squash;
+  assign store_accept = write_accept && !write_unsupported && !squash;
 
   // Accept reads, after a write presented in the same cycle
   assign read_is_burst = (core_req.ar.len != '0);
+  assign read_unsupported = read_is_burst || (core_req.ar.size > AxiSizeWord);
   assign load_slot_free = (load_slots_q < LoadCountWidth'(LoadsPerCore));
   assign read_ok = serving && !read_order_full &&
-      (squash || read_is_burst || (!queue_full && load_slot_free));
+      (squash || read_unsupported || (!queue_full && load_slot_free));
   assign read_accept = core_req.ar_valid && read_ok && !write_accept;
-  assign load_accept = read_accept && !read_is_burst && !squash;
+  assign load_accept = read_accept && !read_unsupported && !squash;
 
   // Absorb write burst beats
   assign write_burst_beat = write_burst_active_q && core_req.w_valid;
@@ -336,9 +340,15 @@ module srr_core_port
 
   // Queue write responses at acceptance
   assign write_response_push = (write_accept && !write_is_burst) || write_burst_done;
-  assign write_response_push_entry = write_burst_done ?
-      '{id: write_burst_id_q, resp: AxiRespSlverr} :
-      '{id: core_req.aw.id, resp: AxiRespOkay};
+  always_comb begin
+    if (write_burst_done) begin
+      write_response_push_entry = '{id: write_burst_id_q, resp: AxiRespSlverr};
+    end else if (write_unsupported) begin
+      write_response_push_entry = '{id: core_req.aw.id, resp: AxiRespSlverr};
+    end else begin
+      write_response_push_entry = '{id: core_req.aw.id, resp: AxiRespOkay};
+    end
+  end
   assign write_response_pop = port_core_axi_rsp_o.b_valid && core_req.b_ready;
 
   srr_core_port_fifo #(
@@ -365,7 +375,7 @@ module srr_core_port
     read_order_push_entry.id   = core_req.ar.id;
     read_order_push_entry.len  = core_req.ar.len;
     read_order_push_entry.slot = load_accept;
-    if (read_is_burst) begin
+    if (read_unsupported) begin
       read_order_push_entry.kind = READ_ERROR;
     end else if (squash) begin
       read_order_push_entry.kind = READ_ZERO;
@@ -481,7 +491,7 @@ module srr_core_port
     if (!rst_ni) begin
       full_stall_q <= 1'b0;
     end else begin
-      full_stall_q <= normal && write_presented && !write_is_burst && !write_response_full &&
+      full_stall_q <= normal && write_presented && !write_unsupported && !write_response_full &&
           !queue_full && !seq_port_hold_writes_i && !journal_port_store_space_i;
     end
   end

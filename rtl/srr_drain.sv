@@ -43,9 +43,6 @@ module srr_drain
   localparam int unsigned TransactionPointerWidth = TransactionIndexWidth + 1;
   localparam int unsigned NumErrorSources = NumBanks + 1;
   localparam int unsigned ResponseSource = NumBanks;
-  localparam logic [2:0] AxiSizeWord = 3'd2;
-  localparam logic [3:0] AxiCacheDevice = 4'b0000;
-  localparam logic [3:0] AxiCacheNormal = 4'b0011;
 
   // One write transaction from AW decision to B
   typedef struct packed {

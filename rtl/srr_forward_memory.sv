@@ -44,9 +44,6 @@ module srr_forward_memory
     output logic      [          1:0] response_resp_o
 );
 
-  localparam logic [3:0] CacheNormal = 4'b0011;
-  localparam logic [3:0] CacheDevice = 4'b0000;
-
   logic                                                              ar_valid_q;
   srr_axi_ax_t                                                       ar_q;
   srr_axi_ax_t                                                       ar_d;
@@ -119,7 +116,7 @@ module srr_forward_memory
     ar_d.len = 8'd0;
     ar_d.size = 3'd2;
     ar_d.burst = AxiBurstIncr;
-    ar_d.cache = ar_device ? CacheDevice : CacheNormal;
+    ar_d.cache = ar_device ? AxiCacheDevice : AxiCacheNormal;
   end
 
   // Address channel register

@@ -53,6 +53,14 @@ package srr_pkg;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
 
+  // Memory types on the memory port; neither is bufferable, so every B comes from the memory
+  // itself and a device write is ordered behind the writes before it
+  localparam logic [3:0] AxiCacheNormal = 4'b0010;
+  localparam logic [3:0] AxiCacheDevice = 4'b0000;
+
+  // Widest transfer, one 32-bit word
+  localparam logic [2:0] AxiSizeWord = 3'd2;
+
   // AXI burst types
   localparam logic [1:0] AxiBurstFixed = 2'b00;
   localparam logic [1:0] AxiBurstIncr = 2'b01;

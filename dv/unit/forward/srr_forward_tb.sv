@@ -837,7 +837,7 @@ module srr_forward_tb
               if (!expected[core][index].device) begin
                 expected[core][index].kind = KindMemory;
               end
-              if (ar.cache != (expected[core][index].device ? 4'b0000 : 4'b0011)) begin
+              if (ar.cache != (expected[core][index].device ? 4'b0000 : 4'b0010)) begin
                 fail("read with the wrong cache attribute");
               end
             end
