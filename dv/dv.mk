@@ -31,7 +31,7 @@ DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv
                 dv/tb/srr_tests.sv dv/tb/srr_tb_top.sv
 DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt)
 DV_VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
-                -j $(JOBS) \
+                -j $(JOBS) --output-split 3000 --output-split-cfuncs 300 \
                 -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
 
 .PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
