@@ -6,22 +6,22 @@ module srr_ref_model
   import srr_pkg::*;
   import srr_tb_pkg::*;
 (
-  input logic                         clk_i,
-  input logic                         rst_ni,
-  input srr_axi_req_t [NumCores-1:0]  core_axi_req_i,
-  input srr_axi_rsp_t [NumCores-1:0]  core_axi_rsp_i,
-  input srr_commit_t  [NumCores-1:0]  core_commit_i,
-  input logic         [NumCores-1:0]  core_parity_error_i,
-  input logic         [NumCores-1:0]  core_halted_i,
-  input srr_restore_t [NumCores-1:0]  core_restore_i,
-  input srr_axi_req_t                 mem_axi_req_i,
-  input srr_axi_rsp_t                 mem_axi_rsp_i,
-  input srr_apb_req_t                 apb_req_i,
-  input srr_apb_rsp_t                 apb_rsp_i,
-  input logic                         irq_i,
-  input logic                         reset_request_i,
-  input logic         [NumContexts-1:0] validate_i,
-  input logic         [NumContexts-1:0] discard_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input srr_axi_req_t [   NumCores-1:0] core_axi_req_i,
+    input srr_axi_rsp_t [   NumCores-1:0] core_axi_rsp_i,
+    input srr_commit_t  [   NumCores-1:0] core_commit_i,
+    input logic         [   NumCores-1:0] core_parity_error_i,
+    input logic         [   NumCores-1:0] core_halted_i,
+    input srr_restore_t [   NumCores-1:0] core_restore_i,
+    input srr_axi_req_t                   mem_axi_req_i,
+    input srr_axi_rsp_t                   mem_axi_rsp_i,
+    input srr_apb_req_t                   apb_req_i,
+    input srr_apb_rsp_t                   apb_rsp_i,
+    input logic                           irq_i,
+    input logic                           reset_request_i,
+    input logic         [NumContexts-1:0] validate_i,
+    input logic         [NumContexts-1:0] discard_i
 );
 
   timeunit 1ns; timeprecision 1ps;
@@ -57,11 +57,11 @@ module srr_ref_model
 
   // Write transaction on the memory port
   typedef struct {
-    srr_addr_t                       addr;
-    int unsigned                     len;
-    int unsigned                     beats;
-    int                              ctx;
-    bit                              device;
+    srr_addr_t                                   addr;
+    int unsigned                                 len;
+    int unsigned                                 beats;
+    int                                          ctx;
+    bit                                          device;
     logic [DrainBurstMax-1:0][WordAddrWidth-1:0] words;
     logic [DrainBurstMax-1:0][StrbWidth-1:0]     masks;
   } mem_txn_t;
@@ -113,99 +113,99 @@ module srr_ref_model
   } parity_flag_t;
 
   // Configuration seen on APB
-  srr_mode_e   mode;
+  srr_mode_e mode;
   srr_region_t region[NumRegions];
-  srr_addr_t   boot_addr[NumCores];
+  srr_addr_t boot_addr[NumCores];
   int unsigned retry_limit;
-  bit          boot_pending[NumCores];
+  bit boot_pending[NumCores];
 
   // Journal prediction, shadow memory and bytes written per context
-  entry_t           journal[NumContexts][$];
-  int unsigned      tail_position[NumContexts];
-  longint unsigned  entry_serial;
-  logic [7:0]       shadow[logic [31:0]];
-  bit               written_by[NumContexts][logic [31:0]];
+  entry_t journal[NumContexts][$];
+  int unsigned tail_position[NumContexts];
+  longint unsigned entry_serial;
+  logic [7:0] shadow[logic [31:0]];
+  bit written_by[NumContexts][logic [31:0]];
 
   // Memory port
-  mem_txn_t         txn_q[$];
-  srr_axi_w_t       mem_w_q[$];
+  mem_txn_t txn_q[$];
+  srr_axi_w_t mem_w_q[$];
 
   // Core ports
-  core_ax_t         core_aw_q[NumCores][$];
-  srr_axi_w_t       core_w_q[NumCores][$];
-  expect_b_t        expect_b[NumCores][$];
-  expect_r_t        expect_r[NumCores][$];
-  core_ax_t         core_ar_burst_q[NumCores][$];
+  core_ax_t core_aw_q[NumCores][$];
+  srr_axi_w_t core_w_q[NumCores][$];
+  expect_b_t expect_b[NumCores][$];
+  expect_r_t expect_r[NumCores][$];
+  core_ax_t core_ar_burst_q[NumCores][$];
 
   // Checkpoint prediction
-  commit_rec_t      pending_commits[NumCores][$];
-  srr_word_t        checkpoint_file[NumCores][CheckpointWords];
-  srr_word_t        restore_expect[NumCores][CheckpointWords];
-  int unsigned      beat_count[NumCores];
-  longint unsigned  last_beat_cycle[NumCores];
-  longint unsigned  last_restart_cycle[NumCores];
+  commit_rec_t pending_commits[NumCores][$];
+  srr_word_t checkpoint_file[NumCores][CheckpointWords];
+  srr_word_t restore_expect[NumCores][CheckpointWords];
+  int unsigned beat_count[NumCores];
+  longint unsigned last_beat_cycle[NumCores];
+  longint unsigned last_restart_cycle[NumCores];
 
   // Recovery episodes
-  bit               episode[NumContexts];
-  longint unsigned  episode_start[NumContexts];
-  longint unsigned  episode_rerestore[NumContexts];
-  bit               predict_escalation[NumContexts];
-  string            escalation_reason[NumContexts];
-  bit               halt_seen[NumCores];
-  int unsigned      rollbacks_in_epoch[NumContexts];
-  parity_flag_t     parity_flags[$];
-  bit               flag_predicts_escalation[NumContexts];
-  longint unsigned  recovery_deadline[NumContexts];
+  bit episode[NumContexts];
+  longint unsigned episode_start[NumContexts];
+  longint unsigned episode_rerestore[NumContexts];
+  bit predict_escalation[NumContexts];
+  string escalation_reason[NumContexts];
+  bit halt_seen[NumCores];
+  int unsigned rollbacks_in_epoch[NumContexts];
+  parity_flag_t parity_flags[$];
+  bit flag_predicts_escalation[NumContexts];
+  longint unsigned recovery_deadline[NumContexts];
 
   // Run state
-  bit               active[NumCores];
-  bit               escalated;
-  longint unsigned  escalation_cycle;
-  longint unsigned  stop_cycle[NumCores];
-  longint unsigned  cycle;
-  int unsigned      reset_high_count;
-  deferred_t        deferred_q[$];
+  bit active[NumCores];
+  bit escalated;
+  longint unsigned escalation_cycle;
+  longint unsigned stop_cycle[NumCores];
+  longint unsigned cycle;
+  int unsigned reset_high_count;
+  deferred_t deferred_q[$];
 
   // Previous-cycle values
-  srr_axi_rsp_t     core0_rsp_history[StaggerCycles];
-  bit               core0_active_history[StaggerCycles];
-  logic             core0_halt_history[StaggerCycles];
-  srr_restore_t     restore_q[NumCores];
-  srr_axi_req_t     mem_req_q;
-  srr_axi_rsp_t     mem_rsp_q;
-  srr_axi_rsp_t     core_rsp_q[NumCores];
-  srr_axi_req_t     core_req_q[NumCores];
-  logic             reset_request_q;
+  srr_axi_rsp_t core0_rsp_history[StaggerCycles];
+  bit core0_active_history[StaggerCycles];
+  logic core0_halt_history[StaggerCycles];
+  srr_restore_t restore_q[NumCores];
+  srr_axi_req_t mem_req_q;
+  srr_axi_rsp_t mem_rsp_q;
+  srr_axi_rsp_t core_rsp_q[NumCores];
+  srr_axi_req_t core_req_q[NumCores];
+  logic reset_request_q;
 
   // Counts
-  int unsigned      errors;
-  bit               printed_kinds[string];
-  longint unsigned  stores_seen;
-  longint unsigned  stores_coalesced;
-  longint unsigned  stores_dropped;
-  longint unsigned  beats_checked;
-  longint unsigned  transactions_checked;
-  longint unsigned  loads_checked;
-  longint unsigned  load_bytes_checked;
-  longint unsigned  load_bytes_unknown;
-  longint unsigned  loads_unchecked;
-  longint unsigned  device_loads;
-  longint unsigned  bursts_checked;
-  longint unsigned  vps_seen;
-  longint unsigned  rollbacks_seen;
-  longint unsigned  escalations_seen;
-  longint unsigned  escalations_unpredicted;
-  longint unsigned  restores_checked;
-  longint unsigned  restarts_checked;
-  longint unsigned  mirror_checks;
-  longint unsigned  reset_checks;
-  longint unsigned  protocol_checks;
-  longint unsigned  parity_inputs;
-  longint unsigned  slverr_responses;
-  int unsigned      worst_recovery;
-  int unsigned      latency_min[NumLoadClasses];
-  int unsigned      latency_max[NumLoadClasses];
-  longint unsigned  latency_count[NumLoadClasses];
+  int unsigned errors;
+  bit printed_kinds[string];
+  longint unsigned stores_seen;
+  longint unsigned stores_coalesced;
+  longint unsigned stores_dropped;
+  longint unsigned beats_checked;
+  longint unsigned transactions_checked;
+  longint unsigned loads_checked;
+  longint unsigned load_bytes_checked;
+  longint unsigned load_bytes_unknown;
+  longint unsigned loads_unchecked;
+  longint unsigned device_loads;
+  longint unsigned bursts_checked;
+  longint unsigned vps_seen;
+  longint unsigned rollbacks_seen;
+  longint unsigned escalations_seen;
+  longint unsigned escalations_unpredicted;
+  longint unsigned restores_checked;
+  longint unsigned restarts_checked;
+  longint unsigned mirror_checks;
+  longint unsigned reset_checks;
+  longint unsigned protocol_checks;
+  longint unsigned parity_inputs;
+  longint unsigned slverr_responses;
+  int unsigned worst_recovery;
+  int unsigned latency_min[NumLoadClasses];
+  int unsigned latency_max[NumLoadClasses];
+  longint unsigned latency_count[NumLoadClasses];
 
   // Reporting
   function automatic void fail(input string message);
@@ -256,8 +256,7 @@ module srr_ref_model
     $display("srr_ref_model: %0d errors", errors);
     $display("  stores seen %0d, coalesced %0d, dropped in recovery %0d", stores_seen,
              stores_coalesced, stores_dropped);
-    $display("  write beats checked %0d in %0d transactions", beats_checked,
-             transactions_checked);
+    $display("  write beats checked %0d in %0d transactions", beats_checked, transactions_checked);
     $display("  loads checked %0d (%0d bytes), bytes of unknown memory %0d, unchecked %0d",
              loads_checked, load_bytes_checked, load_bytes_unknown, loads_unchecked);
     $display("  device loads %0d, core-port bursts %0d", device_loads, bursts_checked);
@@ -265,14 +264,13 @@ module srr_ref_model
              rollbacks_seen, escalations_seen, escalations_unpredicted);
     $display("  restores checked %0d, restarts checked %0d, worst recovery %0d cycles",
              restores_checked, restarts_checked, worst_recovery);
-    $display("  lockstep mirror checks %0d, reset checks %0d, protocol checks %0d",
-             mirror_checks, reset_checks, protocol_checks);
+    $display("  lockstep mirror checks %0d, reset checks %0d, protocol checks %0d", mirror_checks,
+             reset_checks, protocol_checks);
     $display("  parity inputs %0d, drain error responses %0d", parity_inputs, slverr_responses);
     for (int index = 0; index < NumLoadClasses - 1; index++) begin
       if (latency_count[index] != 0) begin
-        $display("  load latency, %s: %0d to %0d cycles over %0d loads",
-                 load_class_name(index), latency_min[index], latency_max[index],
-                 latency_count[index]);
+        $display("  load latency, %s: %0d to %0d cycles over %0d loads", load_class_name(index),
+                 latency_min[index], latency_max[index], latency_count[index]);
       end
     end
   endfunction
@@ -282,7 +280,7 @@ module srr_ref_model
                                          output longint unsigned count);
     minimum = latency_min[index];
     maximum = latency_max[index];
-    count = latency_count[index];
+    count   = latency_count[index];
   endfunction
 
   // Memory contents that a test wrote behind the block
@@ -296,8 +294,14 @@ module srr_ref_model
   function automatic void check_drained();
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       if (journal[ctx].size() != 0) begin
-        fail($sformatf("context %0d still holds %0d predicted entries, the first for word %08x",
-                       ctx, journal[ctx].size(), {journal[ctx][0].word_addr, 2'b00}));
+        fail($sformatf(
+             "context %0d still holds %0d predicted entries, the first for word %08x",
+             ctx,
+             journal[ctx].size(),
+             {
+               journal[ctx][0].word_addr, 2'b00
+             }
+             ));
       end
     end
     if (txn_q.size() != 0) begin
@@ -344,13 +348,13 @@ module srr_ref_model
   endfunction
 
   function automatic srr_strb_t load_lanes(input srr_addr_t addr, input logic [2:0] size);
-    srr_strb_t lanes;
+    srr_strb_t   lanes;
     int unsigned bytes;
     int unsigned first;
     int unsigned last;
     bytes = 1 << size;
     first = 32'(addr[1:0]);
-    last = ((first / bytes) * bytes) + bytes - 1;
+    last  = ((first / bytes) * bytes) + bytes - 1;
     lanes = '0;
     for (int lane = 0; lane < StrbWidth; lane++) begin
       if (lane >= first && lane <= last) begin
@@ -516,7 +520,7 @@ module srr_ref_model
       parity_flag_t item;
       int ctx;
       item = parity_flags[index];
-      ctx = item.ctx;
+      ctx  = item.ctx;
       if (item.flag_cycle > cycle) begin
         continue;
       end
@@ -546,8 +550,11 @@ module srr_ref_model
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       if (recovery_deadline[ctx] != 0 && cycle > recovery_deadline[ctx]) begin
         if (!escalated) begin
-          fail($sformatf("context %0d not restarted %0d cycles after its last parity error",
-                         ctx, RecoveryBudget));
+          fail($sformatf(
+               "context %0d not restarted %0d cycles after its last parity error",
+               ctx,
+               RecoveryBudget
+               ));
         end
         recovery_deadline[ctx] = 0;
       end
@@ -566,11 +573,11 @@ module srr_ref_model
     escalation_reason[ctx] = "";
     if (flag_predicts_escalation[ctx]) begin
       predict_escalation[ctx] = 1'b1;
-      escalation_reason[ctx] = "a trap or SYSTEM instruction retired before the parity error";
+      escalation_reason[ctx]  = "a trap or SYSTEM instruction retired before the parity error";
     end
     if (rollbacks_in_epoch[ctx] >= retry_limit) begin
       predict_escalation[ctx] = 1'b1;
-      escalation_reason[ctx] = $sformatf("retry limit %0d reached", retry_limit);
+      escalation_reason[ctx]  = $sformatf("retry limit %0d reached", retry_limit);
     end
     for (int core = 0; core < NumCores; core++) begin
       if (!core_in_context(core, ctx)) begin
@@ -580,7 +587,7 @@ module srr_ref_model
       foreach (pending_commits[core][index]) begin
         if (pending_commits[core][index].system) begin
           predict_escalation[ctx] = 1'b1;
-          escalation_reason[ctx] = $sformatf("core%0d retired a trap or SYSTEM instruction", core);
+          escalation_reason[ctx]  = $sformatf("core%0d retired a trap or SYSTEM instruction", core);
         end
       end
     end
@@ -598,8 +605,7 @@ module srr_ref_model
         dropped++;
       end
     end
-    tail_position[ctx] = (tail_position[ctx] + ring_size() - (dropped % ring_size())) %
-        ring_size();
+    tail_position[ctx] = (tail_position[ctx] + ring_size() - (dropped % ring_size())) % ring_size();
     for (int core = 0; core < NumCores; core++) begin
       if (core_in_context(core, ctx)) begin
         stop_core(core);
@@ -673,11 +679,11 @@ module srr_ref_model
           if (boot_pending[core]) begin
             restore_expect[core][word] = '0;
           end else begin
-            restore_expect[core][word] = checkpoint_file[(mode == MODE_SPLIT) ? core : 0][word];
+            restore_expect[core][word] = checkpoint_file[(mode==MODE_SPLIT)?core : 0][word];
           end
         end
         if (boot_pending[core]) begin
-          restore_expect[core][0] = boot_addr[(mode == MODE_SPLIT) ? core : 0];
+          restore_expect[core][0] = boot_addr[(mode==MODE_SPLIT)?core : 0];
         end
       end
       if (index >= RestoreBeats) begin
@@ -685,15 +691,31 @@ module srr_ref_model
       end else begin
         if (restore.beat_index_a != 5'(2 * index) || restore.beat_index_b != 5'(2 * index + 1))
             begin
-          fail($sformatf("restore beat %0d to core%0d carries indices %0d and %0d", index, core,
-                         restore.beat_index_a, restore.beat_index_b));
+          fail($sformatf(
+               "restore beat %0d to core%0d carries indices %0d and %0d",
+               index,
+               core,
+               restore.beat_index_a,
+               restore.beat_index_b
+               ));
         end else if (restore.beat_value_a !== restore_expect[core][2*index] ||
                      restore.beat_value_b !== restore_expect[core][2*index+1]) begin
-          fail($sformatf({"restore beat %0d to core%0d: %s %08x and x%0d %08x, ",
-                          "checkpoint holds %08x and %08x"}, index, core,
-                         (index == 0) ? "pc" : $sformatf("x%0d", 2 * index),
-                         restore.beat_value_a, 2 * index + 1, restore.beat_value_b,
-                         restore_expect[core][2*index], restore_expect[core][2*index+1]));
+          fail($sformatf(
+               {
+                 "restore beat %0d to core%0d: %s %08x and x%0d %08x, ",
+                 "checkpoint holds %08x and %08x"
+               },
+               index,
+               core,
+               (index == 0) ? "pc" : $sformatf(
+                   "x%0d", 2 * index
+               ),
+               restore.beat_value_a,
+               2 * index + 1,
+               restore.beat_value_b,
+               restore_expect[core][2*index],
+               restore_expect[core][2*index+1]
+               ));
         end
       end
       beat_count[core] = index + 1;
@@ -712,7 +734,7 @@ module srr_ref_model
     srr_addr_t expected_pc;
     longint unsigned recovery;
     longint unsigned limit;
-    ctx = context_of(core);
+    ctx   = context_of(core);
     beats = beat_count[core];
     restarts_checked++;
     if (restore_q[core].restart) begin
@@ -730,8 +752,11 @@ module srr_ref_model
       restores_checked++;
       if (last_beat_cycle[core] + 1 +
           ((mode == MODE_LOCKSTEP && core == 1) ? 64'(StaggerCycles) : 64'd0) != cycle) begin
-        fail($sformatf("restart to core%0d is %0d cycles after its last beat", core,
-                       cycle - last_beat_cycle[core]));
+        fail($sformatf(
+             "restart to core%0d is %0d cycles after its last beat",
+             core,
+             cycle - last_beat_cycle[core]
+             ));
       end
       expected_pc = restore_expect[core][0];
     end else if (beats == 0) begin
@@ -741,26 +766,37 @@ module srr_ref_model
       if (boot_pending[core]) begin
         fail($sformatf("core%0d restarted at START with no restore", core));
       end
-      expected_pc = checkpoint_file[(mode == MODE_SPLIT) ? core : 0][0];
+      expected_pc = checkpoint_file[(mode==MODE_SPLIT)?core : 0][0];
     end else begin
       fail($sformatf("core%0d restarted after %0d of %0d beats", core, beats, RestoreBeats));
       expected_pc = restore_expect[core][0];
     end
     if (core_restore_i[core].restart_pc !== expected_pc) begin
-      fail($sformatf("core%0d restarts at %08x, the checkpoint PC is %08x", core,
-                     core_restore_i[core].restart_pc, expected_pc));
+      fail($sformatf(
+           "core%0d restarts at %08x, the checkpoint PC is %08x",
+           core,
+           core_restore_i[core].restart_pc,
+           expected_pc
+           ));
     end
     if (mode == MODE_LOCKSTEP && core == 1 &&
         last_restart_cycle[0] + 64'(StaggerCycles) != cycle) begin
-      fail($sformatf("core1 restarts %0d cycles after core0, not %0d",
-                     cycle - last_restart_cycle[0], StaggerCycles));
+      fail($sformatf(
+           "core1 restarts %0d cycles after core0, not %0d",
+           cycle - last_restart_cycle[0],
+           StaggerCycles
+           ));
     end
 
     // Every request accepted before the rollback has had its response
     if (expect_b[core].size() != 0 || expect_r[core].size() != 0 ||
         core_aw_q[core].size() != 0) begin
-      fail($sformatf("core%0d restarts with %0d writes and %0d reads unanswered", core,
-                     expect_b[core].size() + core_aw_q[core].size(), expect_r[core].size()));
+      fail($sformatf(
+           "core%0d restarts with %0d writes and %0d reads unanswered",
+           core,
+           expect_b[core].size() + core_aw_q[core].size(),
+           expect_r[core].size()
+           ));
     end
 
     // A boot writes its state into the checkpoint
@@ -780,15 +816,17 @@ module srr_ref_model
         limit = episode_rerestore[ctx] + 64'(RecoveryBudget) - 1;
       end
       if (cycle > limit) begin
-        fail($sformatf("context %0d restarted %0d cycles after its recovery began", ctx,
-                       recovery));
+        fail($sformatf("context %0d restarted %0d cycles after its recovery began", ctx, recovery));
       end
       if (recovery > 64'(worst_recovery)) begin
         worst_recovery = int'(recovery);
       end
       if (predict_escalation[ctx]) begin
-        fail($sformatf("context %0d rolled back and restarted where escalation was due (%s)", ctx,
-                       escalation_reason[ctx]));
+        fail($sformatf(
+             "context %0d rolled back and restarted where escalation was due (%s)",
+             ctx,
+             escalation_reason[ctx]
+             ));
       end
       episode[ctx] = 1'b0;
       rollbacks_in_epoch[ctx]++;
@@ -833,7 +871,7 @@ module srr_ref_model
     // Records up to the abort acknowledge count for the trap and SYSTEM window
     if (episode[ctx] && !halt_seen[core] && entry.system) begin
       predict_escalation[ctx] = 1'b1;
-      escalation_reason[ctx] = $sformatf("core%0d retired a trap or SYSTEM instruction", core);
+      escalation_reason[ctx]  = $sformatf("core%0d retired a trap or SYSTEM instruction", core);
     end
     if (active[core]) begin
       pending_commits[core].push_back(entry);
@@ -855,7 +893,7 @@ module srr_ref_model
     if (aw.len != 0 || aw.size > 3'd2) begin
       bursts_checked++;
       expected.check = 1'b1;
-      expected.resp = AxiRespSlverr;
+      expected.resp  = AxiRespSlverr;
       expect_b[core].push_back(expected);
       return;
     end
@@ -909,10 +947,9 @@ module srr_ref_model
   endfunction
 
   // Newest byte for a load, and the sources it uses
-  function automatic void predict_load(input int core, input srr_addr_t addr,
-                                       input srr_strb_t lanes, output bit check,
-                                       output srr_word_t data, output srr_strb_t known,
-                                       output int load_class);
+  function automatic void predict_load(
+      input int core, input srr_addr_t addr, input srr_strb_t lanes, output bit check,
+      output srr_word_t data, output srr_strb_t known, output int load_class);
     int ctx;
     int other;
     int unsigned journal_lanes;
@@ -999,8 +1036,7 @@ module srr_ref_model
       if (is_device(ar.addr)) begin
         device_loads++;
       end else begin
-        predict_load(core, ar.addr, load_lanes(ar.addr, ar.size), check, data, known,
-                     load_class);
+        predict_load(core, ar.addr, load_lanes(ar.addr, ar.size), check, data, known, load_class);
         expected.check = check;
         expected.data = data;
         expected.lanes = known;
@@ -1016,14 +1052,14 @@ module srr_ref_model
     srr_axi_req_t request;
     srr_axi_rsp_t response;
     core_ax_t aw;
-    request = core_axi_req_i[core];
+    request  = core_axi_req_i[core];
     response = core_axi_rsp_i[core];
 
     // Write halves
     if (request.aw_valid && response.aw_ready) begin
-      aw.id = request.aw.id;
+      aw.id   = request.aw.id;
       aw.addr = request.aw.addr;
-      aw.len = request.aw.len;
+      aw.len  = request.aw.len;
       aw.size = request.aw.size;
       core_aw_q[core].push_back(aw);
     end
@@ -1061,12 +1097,16 @@ module srr_ref_model
         expected = expect_b[core].pop_front();
         protocol_checks++;
         if (response.b.id != expected.id) begin
-          fail($sformatf("B response to core%0d has ID %0d, the write had %0d", core,
-                         response.b.id, expected.id));
+          fail($sformatf(
+               "B response to core%0d has ID %0d, the write had %0d",
+               core,
+               response.b.id,
+               expected.id
+               ));
         end
         if (expected.check && response.b.resp != expected.resp && served(core)) begin
-          fail($sformatf("B response to core%0d is %0d, expected %0d", core, response.b.resp,
-                         expected.resp));
+          fail($sformatf(
+               "B response to core%0d is %0d, expected %0d", core, response.b.resp, expected.resp));
         end
       end
     end
@@ -1078,8 +1118,8 @@ module srr_ref_model
   endfunction
 
   function automatic void observe_read_response(input int core, input srr_axi_r_t r);
-    expect_r_t expected;
-    srr_word_t mask;
+    expect_r_t   expected;
+    srr_word_t   mask;
     int unsigned latency;
     if (expect_r[core].size() == 0) begin
       fail($sformatf("R response to core%0d with no read accepted", core));
@@ -1088,8 +1128,8 @@ module srr_ref_model
     expected = expect_r[core][0];
     protocol_checks++;
     if (r.id != expected.id) begin
-      fail($sformatf("R response to core%0d has ID %0d, the read had %0d", core, r.id,
-                     expected.id));
+      fail($sformatf("R response to core%0d has ID %0d, the read had %0d", core, r.id, expected.id
+           ));
     end
     if (expected.beats > 1) begin
       if (r.last) begin
@@ -1127,14 +1167,20 @@ module srr_ref_model
     load_bytes_checked += $countones(expected.lanes);
     mask = lane_mask(expected.lanes);
     if ((r.data & mask) !== (expected.data & mask)) begin
-      fail_unless_aborted(core, $sformatf({"load by core%0d accepted in cycle %0d returned %08x, ",
-                                           "newest bytes are %08x under lanes %04b"}, core,
-                                          expected.accept_cycle, r.data, expected.data,
-                                          expected.lanes));
+      fail_unless_aborted(core, $sformatf(
+                          {
+                            "load by core%0d accepted in cycle %0d returned %08x, ",
+                            "newest bytes are %08x under lanes %04b"
+                          },
+                          core,
+                          expected.accept_cycle,
+                          r.data,
+                          expected.data,
+                          expected.lanes
+                          ));
     end
     latency = int'(cycle - expected.accept_cycle);
-    if (latency_count[expected.load_class] == 0 || latency < latency_min[expected.load_class])
-        begin
+    if (latency_count[expected.load_class] == 0 || latency < latency_min[expected.load_class]) begin
       latency_min[expected.load_class] = latency;
     end
     if (latency > latency_max[expected.load_class]) begin
@@ -1150,10 +1196,19 @@ module srr_ref_model
     aw = mem_axi_req_i.aw;
     protocol_checks++;
     if (aw.id != MemWriteId || aw.size != 3'd2 || aw.burst != AxiBurstIncr || aw.lock != 1'b0 ||
-        aw.cache != expected_cache(aw.addr) || aw.prot != 3'd0 || aw.addr[1:0] != 2'b00) begin
+        aw.cache != expected_cache(
+            aw.addr
+        ) || aw.prot != 3'd0 || aw.addr[1:0] != 2'b00) begin
       fail_kind("aw attributes", $sformatf(
                 "memory AW %08x has id %0d size %0d burst %0d lock %0d cache %0d prot %0d",
-                aw.addr, aw.id, aw.size, aw.burst, aw.lock, aw.cache, aw.prot));
+                aw.addr,
+                aw.id,
+                aw.size,
+                aw.burst,
+                aw.lock,
+                aw.cache,
+                aw.prot
+                ));
     end
     if (int'(aw.len) + 1 > MaxBurstBeats) begin
       fail($sformatf("memory AW %08x has %0d beats", aw.addr, aw.len + 1));
@@ -1162,8 +1217,7 @@ module srr_ref_model
       fail($sformatf("memory AW %08x with %0d beats crosses a 4 KiB page", aw.addr, aw.len + 1));
     end
     if (txn_q.size() >= MaxWritesOutstanding) begin
-      fail($sformatf("more than %0d writes outstanding on the memory port",
-                     MaxWritesOutstanding));
+      fail($sformatf("more than %0d writes outstanding on the memory port", MaxWritesOutstanding));
     end
     foreach (txn_q[index]) begin
       if (txn_q[index].device) begin
@@ -1182,8 +1236,8 @@ module srr_ref_model
         fail($sformatf("device write %08x is a burst", aw.addr));
       end
       if (txn_q.size() != 0) begin
-        fail($sformatf("device write %08x issued with %0d writes outstanding", aw.addr,
-                       txn_q.size()));
+        fail($sformatf("device write %08x issued with %0d writes outstanding", aw.addr, txn_q.size()
+             ));
       end
     end
     txn_q.push_back(txn);
@@ -1216,8 +1270,8 @@ module srr_ref_model
     word_addr = txn_q[txn_index].addr[AddrWidth-1:2] + WordAddrWidth'(beat);
     beats_checked++;
     if (w.last != (beat == txn_q[txn_index].len)) begin
-      fail($sformatf("memory W beat %0d of %08x has WLAST %0d", beat, txn_q[txn_index].addr,
-                     w.last));
+      fail($sformatf("memory W beat %0d of %08x has WLAST %0d", beat, txn_q[txn_index].addr, w.last
+           ));
     end
 
     // The first beat picks the ring, later beats stay in it
@@ -1231,13 +1285,15 @@ module srr_ref_model
         continue;
       end
       head = drain_head(candidate);
-      if (head >= 0 && journal[candidate][head].state == ENTRY_VALIDATED &&
-          beat_matches(journal[candidate][head], word_addr, w)) begin
+      if (head >= 0 && journal[candidate][head].state == ENTRY_VALIDATED && beat_matches(
+              journal[candidate][head], word_addr, w
+          )) begin
         matched = 1'b1;
         ctx = candidate;
         if (journal[candidate][head].device != txn_q[txn_index].device) begin
-          fail($sformatf("write %08x: device flag of the entry and of the region differ",
-                         {word_addr, 2'b00}));
+          fail($sformatf(
+               "write %08x: device flag of the entry and of the region differ", {word_addr, 2'b00}
+               ));
         end
         journal[candidate][head].state = ENTRY_ISSUED;
       end
@@ -1250,17 +1306,23 @@ module srr_ref_model
         foreach (journal[candidate][index]) begin
           if (beat_matches(journal[candidate][index], word_addr, w)) begin
             reason = (journal[candidate][index].state == ENTRY_OPEN) ?
-                $sformatf("it matches an unvalidated entry of context %0d", candidate) :
-                $sformatf("it matches entry %0d of context %0d out of drain order", index,
-                          candidate);
+                $sformatf("it matches an unvalidated entry of context %0d", candidate) : $sformatf(
+                "it matches entry %0d of context %0d out of drain order", index, candidate);
           end
         end
       end
       if (escalated) begin
         reason = {reason, ", after escalation"};
       end
-      fail($sformatf("write %08x data %08x strobes %04b reached memory, but %s",
-                     {word_addr, 2'b00}, w.data, w.strb, reason));
+      fail($sformatf(
+           "write %08x data %08x strobes %04b reached memory, but %s",
+           {
+             word_addr, 2'b00
+           },
+           w.data,
+           w.strb,
+           reason
+           ));
     end
 
     // Memory holds the bytes once the write lands
@@ -1339,14 +1401,31 @@ module srr_ref_model
       return;
     end
     if (ar.len != 0 || ar.size != 3'd2 || ar.burst != AxiBurstIncr || ar.lock != 1'b0 ||
-        ar.cache != expected_cache(ar.addr) || ar.prot != 3'd0 || ar.addr[1:0] != 2'b00) begin
+        ar.cache != expected_cache(
+            ar.addr
+        ) || ar.prot != 3'd0 || ar.addr[1:0] != 2'b00) begin
       fail_kind("ar attributes", $sformatf(
                 "memory AR %08x has len %0d size %0d burst %0d lock %0d cache %0d prot %0d",
-                ar.addr, ar.len, ar.size, ar.burst, ar.lock, ar.cache, ar.prot));
+                ar.addr,
+                ar.len,
+                ar.size,
+                ar.burst,
+                ar.lock,
+                ar.cache,
+                ar.prot
+                ));
     end
     if (is_device(ar.addr) && journal[context_of(core)].size() != 0) begin
-      fail($sformatf("device read %08x issued while context %0d holds %0d journal entries",
-                     ar.addr, context_of(core), journal[context_of(core)].size()));
+      fail($sformatf(
+           "device read %08x issued while context %0d holds %0d journal entries",
+           ar.addr,
+           context_of(
+               core
+           ),
+           journal[context_of(
+               core
+           )].size()
+           ));
     end
   endfunction
 
@@ -1372,12 +1451,12 @@ module srr_ref_model
     check_stable("memory AR", mem_req_q.ar_valid, mem_rsp_q.ar_ready, mem_axi_req_i.ar_valid,
                  256'(mem_req_q.ar), 256'(mem_axi_req_i.ar));
     for (int core = 0; core < NumCores; core++) begin
-      check_stable($sformatf("core%0d B", core), core_rsp_q[core].b_valid,
-                   core_req_q[core].b_ready, core_axi_rsp_i[core].b_valid,
-                   256'(core_rsp_q[core].b), 256'(core_axi_rsp_i[core].b));
-      check_stable($sformatf("core%0d R", core), core_rsp_q[core].r_valid,
-                   core_req_q[core].r_ready, core_axi_rsp_i[core].r_valid,
-                   256'(core_rsp_q[core].r), 256'(core_axi_rsp_i[core].r));
+      check_stable($sformatf("core%0d B", core), core_rsp_q[core].b_valid, core_req_q[core].b_ready,
+                   core_axi_rsp_i[core].b_valid, 256'(core_rsp_q[core].b),
+                   256'(core_axi_rsp_i[core].b));
+      check_stable($sformatf("core%0d R", core), core_rsp_q[core].r_valid, core_req_q[core].r_ready,
+                   core_axi_rsp_i[core].r_valid, 256'(core_rsp_q[core].r),
+                   256'(core_axi_rsp_i[core].r));
     end
   endfunction
 
@@ -1419,9 +1498,11 @@ module srr_ref_model
     if (active[1] && core0_active_history[StaggerCycles-1] && !recovering) begin
       mirror_checks++;
       if (!mirrored(core_axi_rsp_i[1], core0_rsp_history[StaggerCycles-1])) begin
-        fail_unless_aborted(0, $sformatf("core1 AXI response %x differs from core0's %x",
-                                         core_axi_rsp_i[1],
-                                         core0_rsp_history[StaggerCycles-1]));
+        fail_unless_aborted(0, $sformatf(
+                            "core1 AXI response %x differs from core0's %x",
+                            core_axi_rsp_i[1],
+                            core0_rsp_history[StaggerCycles-1]
+                            ));
       end
     end
   endfunction
@@ -1477,8 +1558,8 @@ module srr_ref_model
     worst_recovery = 0;
     reset_request_q = 1'b0;
     for (int index = 0; index < NumLoadClasses; index++) begin
-      latency_min[index] = 0;
-      latency_max[index] = 0;
+      latency_min[index]   = 0;
+      latency_max[index]   = 0;
       latency_count[index] = 0;
     end
     for (int core = 0; core < NumCores; core++) begin
@@ -1571,7 +1652,7 @@ module srr_ref_model
     core0_active_history[0] = active[0];
     core0_halt_history[0] = core_restore_i[0].halt;
     for (int core = 0; core < NumCores; core++) begin
-      restore_q[core] = core_restore_i[core];
+      restore_q[core]  = core_restore_i[core];
       core_rsp_q[core] = core_axi_rsp_i[core];
       core_req_q[core] = core_axi_req_i[core];
     end

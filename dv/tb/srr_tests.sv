@@ -28,7 +28,7 @@ module srr_tests;
   // A taken port hears the test instead of its core, and the core hears nothing
   always_comb begin
     for (int core = 0; core < NumCores; core++) begin
-      port_request[core] = port_taken[core] ? core_drive[core] : srr_tb_top.core_axi_req[core];
+      port_request[core]  = port_taken[core] ? core_drive[core] : srr_tb_top.core_axi_req[core];
       core_response[core] = port_taken[core] ? '0 : srr_tb_top.dut_core_axi_rsp[core];
     end
   end
@@ -124,9 +124,14 @@ module srr_tests;
     logic slverr;
     srr_tb_top.u_apb.read(addr, value, slverr);
     check(!slverr, $sformatf("%s: read of %03x got PSLVERR", what, addr));
-    check((value & mask) == (expected & mask),
-          $sformatf("%s: register %03x reads %08x, expected %08x under mask %08x", what, addr,
-                    value, expected, mask));
+    check((value & mask) == (expected & mask), $sformatf(
+          "%s: register %03x reads %08x, expected %08x under mask %08x",
+          what,
+          addr,
+          value,
+          expected,
+          mask
+          ));
   endtask
 
   task automatic expect_write_error(input logic [11:0] addr, input logic [31:0] data,
@@ -175,11 +180,11 @@ module srr_tests;
     @(negedge srr_tb_top.clk);
     apb_drive = '0;
     force srr_tb_top.apb_req = apb_drive;
-    apb_drive.psel = 1'b1;
+    apb_drive.psel   = 1'b1;
     apb_drive.pwrite = 1'b1;
-    apb_drive.paddr = addr;
+    apb_drive.paddr  = addr;
     apb_drive.pwdata = data;
-    apb_drive.pstrb = strb;
+    apb_drive.pstrb  = strb;
     @(negedge srr_tb_top.clk);
     apb_drive.penable = 1'b1;
     waited = 0;
@@ -229,8 +234,8 @@ module srr_tests;
 
   // One write of len + 1 beats on a taken core port; call it just after a falling edge
   task automatic core_write(input int core, input logic [31:0] addr, input logic [7:0] len,
-                            input logic [2:0] size, input logic [31:0] data,
-                            input logic [3:0] strb, output logic [1:0] resp, output bit done);
+                            input logic [2:0] size, input logic [31:0] data, input logic [3:0] strb,
+                            output logic [1:0] resp, output bit done);
     int unsigned beats;
     int unsigned waited;
     bit aw_handshake;
@@ -260,8 +265,8 @@ module srr_tests;
           !core_drive[core].w_valid;
       if (b_handshake) begin
         resp = response.b.resp;
-        check(response.b.id == 4'(core + 3), $sformatf("core%0d B carries ID %0d", core,
-                                                       response.b.id));
+        check(response.b.id == 4'(core + 3), $sformatf(
+              "core%0d B carries ID %0d", core, response.b.id));
       end
       @(negedge srr_tb_top.clk);
       if (aw_handshake) begin
@@ -284,7 +289,7 @@ module srr_tests;
       if (waited > HandshakeTimeout) begin
         srr_tb_top.error($sformatf("core%0d write to %08x never completed", core, addr));
         core_drive[core].aw_valid = 1'b0;
-        core_drive[core].w_valid = 1'b0;
+        core_drive[core].w_valid  = 1'b0;
         return;
       end
     end
@@ -319,8 +324,8 @@ module srr_tests;
         beats++;
         data = response.r.data;
         resp = response.r.resp;
-        check(response.r.id == 4'(core + 5), $sformatf("core%0d R carries ID %0d", core,
-                                                       response.r.id));
+        check(response.r.id == 4'(core + 5), $sformatf(
+              "core%0d R carries ID %0d", core, response.r.id));
         if (response.r.last != (beats == int'(len) + 1)) begin
           last_error = 1'b1;
         end
@@ -403,12 +408,11 @@ module srr_tests;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // The four programs against the golden state
   task automatic test_programs(input srr_mode_e mode);
     for (int index = 0; index < 4; index++) begin
       note($sformatf("programs: %s in %s mode", program_names[index], mode_name(mode)));
-      prepare(mode, program_names[index], program_names[(index + 1) % 4], 256);
+      prepare(mode, program_names[index], program_names[(index+1)%4], 256);
       srr_tb_top.boot();
       finish_program();
     end
@@ -419,8 +423,8 @@ module srr_tests;
     int unsigned intervals[2] = '{16, 256};
     for (int mode = 0; mode < 2; mode++) begin
       foreach (intervals[index]) begin
-        note($sformatf("store_merge: %s mode, interval %0d", mode_name(srr_mode_e'(mode)),
-                       intervals[index]));
+        note($sformatf(
+             "store_merge: %s mode, interval %0d", mode_name(srr_mode_e'(mode)), intervals[index]));
         prepare(srr_mode_e'(mode), "t_merge", "t_merge", intervals[index]);
         srr_tb_top.boot();
         finish_program();
@@ -435,8 +439,12 @@ module srr_tests;
     longint unsigned count;
     longint unsigned earlier[6];
     for (int mode = 0; mode < 2; mode++) begin
-      note($sformatf("load_sources: %s mode, drain writes held 200 cycles, reads take 4",
-                     mode_name(srr_mode_e'(mode))));
+      note($sformatf(
+           "load_sources: %s mode, drain writes held 200 cycles, reads take 4",
+           mode_name(
+               srr_mode_e'(mode)
+           )
+           ));
       prepare(srr_mode_e'(mode), "t_sources", "t_sources", 256);
 
       // Keep validated entries in the journal while the loads look them up
@@ -451,9 +459,17 @@ module srr_tests;
       for (int index = 0; index < 5; index++) begin
         srr_tb_top.u_model.latency_report(index, minimum, maximum, count);
         if (count != earlier[index]) begin
-          note($sformatf("load_sources: %s, %s: latency %0d to %0d cycles",
-                         mode_name(srr_mode_e'(mode)),
-                         srr_tb_top.u_model.load_class_name(index), minimum, maximum));
+          note($sformatf(
+               "load_sources: %s, %s: latency %0d to %0d cycles",
+               mode_name(
+                   srr_mode_e'(mode)
+               ),
+               srr_tb_top.u_model.load_class_name(
+                   index
+               ),
+               minimum,
+               maximum
+               ));
         end
       end
       srr_tb_top.u_model.latency_report(4, minimum, maximum, count);
@@ -482,10 +498,15 @@ module srr_tests;
       read_register(RegCntFullStall0, stall0);
       read_register(RegCntFullStall1, stall1);
       read_register(RegPeakOccupancy, peak);
-      note($sformatf("full_journal: occupancy %0d, peak %0d, stall cycles %0d and %0d",
-                     occupancy, peak, stall0, stall1));
-      check(occupancy == JournalEntries, $sformatf("full_journal: occupancy %0d with memory stalled",
-                                                 occupancy));
+      note($sformatf(
+           "full_journal: occupancy %0d, peak %0d, stall cycles %0d and %0d",
+           occupancy,
+           peak,
+           stall0,
+           stall1
+           ));
+      check(occupancy == JournalEntries, $sformatf(
+            "full_journal: occupancy %0d with memory stalled", occupancy));
       check(peak == JournalEntries, $sformatf("full_journal: peak occupancy %0d", peak));
       check(stall0 != 0, "full_journal: no stall cycles counted for core 0");
       if (srr_mode_e'(mode) == MODE_SPLIT) begin
@@ -525,13 +546,18 @@ module srr_tests;
       read_register(RegErrInfo, info);
       read_register(RegErrAddr, addr);
       read_register(RegIrqStatus, status);
-      note($sformatf("drain_slverr: %0d error responses, CNT_SLVERR %0d, ERR_INFO %08x at %08x",
-                     responses, count, info, addr));
+      note($sformatf(
+           "drain_slverr: %0d error responses, CNT_SLVERR %0d, ERR_INFO %08x at %08x",
+           responses,
+           count,
+           info,
+           addr
+           ));
       check(responses != 0, "drain_slverr: the memory gave no error response");
-      check(count == responses, $sformatf("drain_slverr: CNT_SLVERR %0d, memory answered %0d",
-                                          count, responses));
-      check(info[31] && info[3:0] == 4'(ERR_DRAIN_RESPONSE) && info[5],
-            $sformatf("drain_slverr: ERR_INFO %08x", info));
+      check(count == responses, $sformatf(
+            "drain_slverr: CNT_SLVERR %0d, memory answered %0d", count, responses));
+      check(info[31] && info[3:0] == 4'(ERR_DRAIN_RESPONSE) && info[5], $sformatf(
+            "drain_slverr: ERR_INFO %08x", info));
       page = (srr_tb_top.entry_addr[info[4]] + SlverrOffset) & 32'hFFFF_F000;
       check(addr >= page && addr < page + 40, $sformatf("drain_slverr: ERR_ADDR %08x", addr));
       check((status & IrqDrainError) != 0, "drain_slverr: DRAIN_ERR status not set");
@@ -569,33 +595,33 @@ module srr_tests;
 
     // Write bursts of 2 and 4 beats
     core_write(0, PlainMemory, 8'd3, 3'd2, 32'h1111_0000, 4'hF, resp, done);
-    check(done && resp == AxiRespSlverr, $sformatf("core_bursts: 4-beat write answered %0d",
-                                                   resp));
+    check(done && resp == AxiRespSlverr, $sformatf("core_bursts: 4-beat write answered %0d", resp));
     core_write(0, PlainMemory + 8, 8'd1, 3'd2, 32'h2222_0000, 4'hF, resp, done);
-    check(done && resp == AxiRespSlverr, $sformatf("core_bursts: 2-beat write answered %0d",
-                                                   resp));
+    check(done && resp == AxiRespSlverr, $sformatf("core_bursts: 2-beat write answered %0d", resp));
 
     // A write wider than the bus
     core_write(0, PlainMemory, 8'd0, 3'd3, 32'h3333_0000, 4'hF, resp, done);
-    check(done && resp == AxiRespSlverr, $sformatf("core_bursts: 8-byte write answered %0d",
-                                                   resp));
+    check(done && resp == AxiRespSlverr, $sformatf("core_bursts: 8-byte write answered %0d", resp));
 
     // Read bursts
     core_read(0, PlainMemory, 8'd2, 3'd2, data, resp, beats, last_error);
-    check(beats == 3 && resp == AxiRespSlverr && !last_error,
-          $sformatf("core_bursts: 3-beat read gave %0d beats, resp %0d, RLAST wrong %0d", beats,
-                    resp, last_error));
+    check(beats == 3 && resp == AxiRespSlverr && !last_error, $sformatf(
+          "core_bursts: 3-beat read gave %0d beats, resp %0d, RLAST wrong %0d",
+          beats,
+          resp,
+          last_error
+          ));
     core_read(0, PlainMemory, 8'd0, 3'd3, data, resp, beats, last_error);
-    check(beats == 1 && resp == AxiRespSlverr, $sformatf("core_bursts: 8-byte read answered %0d",
-                                                         resp));
+    check(beats == 1 && resp == AxiRespSlverr, $sformatf(
+          "core_bursts: 8-byte read answered %0d", resp));
 
     // Single reads still work between the bursts
     core_read(0, PlainMemory, 8'd0, 3'd2, data, resp, beats, last_error);
-    check(resp == AxiRespOkay && data == 32'h8765_4321,
-          $sformatf("core_bursts: word read gave %08x resp %0d", data, resp));
+    check(resp == AxiRespOkay && data == 32'h8765_4321, $sformatf(
+          "core_bursts: word read gave %08x resp %0d", data, resp));
     core_read(0, PlainMemory + 5, 8'd0, 3'd0, data, resp, beats, last_error);
-    check(resp == AxiRespOkay && data[15:8] == 8'hF0,
-          $sformatf("core_bursts: byte read gave %08x resp %0d", data, resp));
+    check(resp == AxiRespOkay && data[15:8] == 8'hF0, $sformatf(
+          "core_bursts: byte read gave %08x resp %0d", data, resp));
 
     // Nothing reached memory, nothing was logged
     srr_tb_top.wait_cycles(200);
@@ -625,8 +651,13 @@ module srr_tests;
     for (int mode = 0; mode < 2; mode++) begin
       int unsigned delay;
       delay = draw_range(800, 4000);
-      note($sformatf("reset_traffic: %s mode, reset %0d cycles after start",
-                     mode_name(srr_mode_e'(mode)), delay));
+      note($sformatf(
+           "reset_traffic: %s mode, reset %0d cycles after start",
+           mode_name(
+               srr_mode_e'(mode)
+           ),
+           delay
+           ));
       prepare(srr_mode_e'(mode), "sort", "crc", 256);
       srr_tb_top.boot();
       srr_tb_top.wait_cycles(delay);
@@ -650,11 +681,11 @@ module srr_tests;
         core_read(0, PlainMemory, 8'd0, 3'd2, data[0], read_resp[0], beats[0], last_error[0]);
         core_read(1, PlainMemory, 8'd0, 3'd2, data[1], read_resp[1], beats[1], last_error[1]);
       join
-      check(!slverr && id == IdValue, $sformatf("reset_traffic: ID reads %08x, PSLVERR %0d", id,
-                                                slverr));
+      check(!slverr && id == IdValue, $sformatf(
+            "reset_traffic: ID reads %08x, PSLVERR %0d", id, slverr));
       for (int core = 0; core < NumCores; core++) begin
-        check(done[core] && beats[core] == 1,
-              $sformatf("reset_traffic: core%0d requests after reset not answered", core));
+        check(done[core] && beats[core] == 1, $sformatf(
+              "reset_traffic: core%0d requests after reset not answered", core));
       end
 
       // The answers had no side effect
@@ -688,15 +719,57 @@ module srr_tests;
     expect_register(RegWatermark, 32'h60, 32'hFFFF_FFFF, "reset value of WATERMARK");
     expect_register(RegRetryLimit, 32'h3, 32'hFFFF_FFFF, "reset value of RETRY_LIMIT");
     expect_register(RegIrqEnable, 32'h10, 32'hFFFF_FFFF, "reset value of IRQ_ENABLE");
-    zero_registers = '{RegCtrl, RegStatus, RegOccupancy, RegBootAddr0, RegBootAddr1,
-                       12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h05C,
-                       RegErrInfo, RegErrAddr, RegErrCount, RegIrqStatus, RegStJPattern0,
-                       RegStJPattern1, RegStJPattern2, RegStJFlip, RegStCPattern, RegStCFlip,
-                       RegStCmpPattern, RegStCmpFlip, RegStCmpResult, RegCntCommit0,
-                       RegCntCommit1, 12'h210, 12'h214, 12'h218, 12'h21C, 12'h220, 12'h224,
-                       12'h244, 12'h248, 12'h24C, 12'h250, 12'h254, 12'h258, 12'h25C, 12'h260,
-                       12'h274, RegCntCorrected, RegCntUncorrectable, RegCntSlverr,
-                       RegCntFullStall0, RegCntFullStall1, RegPeakOccupancy};
+    zero_registers = '{
+        RegCtrl,
+        RegStatus,
+        RegOccupancy,
+        RegBootAddr0,
+        RegBootAddr1,
+        12'h040,
+        12'h044,
+        12'h048,
+        12'h04C,
+        12'h050,
+        12'h054,
+        12'h058,
+        12'h05C,
+        RegErrInfo,
+        RegErrAddr,
+        RegErrCount,
+        RegIrqStatus,
+        RegStJPattern0,
+        RegStJPattern1,
+        RegStJPattern2,
+        RegStJFlip,
+        RegStCPattern,
+        RegStCFlip,
+        RegStCmpPattern,
+        RegStCmpFlip,
+        RegStCmpResult,
+        RegCntCommit0,
+        RegCntCommit1,
+        12'h210,
+        12'h214,
+        12'h218,
+        12'h21C,
+        12'h220,
+        12'h224,
+        12'h244,
+        12'h248,
+        12'h24C,
+        12'h250,
+        12'h254,
+        12'h258,
+        12'h25C,
+        12'h260,
+        12'h274,
+        RegCntCorrected,
+        RegCntUncorrectable,
+        RegCntSlverr,
+        RegCntFullStall0,
+        RegCntFullStall1,
+        RegPeakOccupancy
+    };
     for (int slot = 0; slot < 8; slot++) begin
       zero_registers.push_back(12'(RegStJResult0 + 4 * slot));
       zero_registers.push_back(12'(RegStCResult0 + 4 * slot));
@@ -706,9 +779,30 @@ module srr_tests;
     end
 
     note("registers: unmapped, misaligned, read-only and partial writes");
-    unmapped = '{12'h028, 12'h03C, 12'h060, 12'h07C, 12'h08C, 12'h098, 12'h0FC, 12'h120,
-                 12'h13C, 12'h184, 12'h1FC, 12'h208, 12'h20C, 12'h228, 12'h240, 12'h264,
-                 12'h268, 12'h26C, 12'h270, 12'h278, 12'h298, 12'hFFC};
+    unmapped = '{
+        12'h028,
+        12'h03C,
+        12'h060,
+        12'h07C,
+        12'h08C,
+        12'h098,
+        12'h0FC,
+        12'h120,
+        12'h13C,
+        12'h184,
+        12'h1FC,
+        12'h208,
+        12'h20C,
+        12'h228,
+        12'h240,
+        12'h264,
+        12'h268,
+        12'h26C,
+        12'h270,
+        12'h278,
+        12'h298,
+        12'hFFC
+    };
     foreach (unmapped[index]) begin
       expect_read_error(unmapped[index], "unmapped read");
       expect_write_error(unmapped[index], 32'h1, "unmapped write");
@@ -778,8 +872,8 @@ module srr_tests;
     srr_tb_top.boot();
     srr_tb_top.wait_cycles(300);
     read_register(RegStatus, value);
-    check(value[3] && status_context_state(value, 0) == 3'(CTX_RUNNING),
-          $sformatf("registers: STATUS %08x after START", value));
+    check(value[3] && status_context_state(value, 0) == 3'(CTX_RUNNING), $sformatf(
+          "registers: STATUS %08x after START", value));
     expect_write_error(RegCtrl, 32'h1, "CTRL after START");
     expect_write_error(RegCtrl, CtrlSelftest, "SELFTEST after START");
     expect_write_error(RegInterval, 32'd128, "INTERVAL after START");
@@ -795,8 +889,8 @@ module srr_tests;
     expect_register(RegCntCommit1, 32'h0, 32'hFFFF_FFFF, "CNT_COMMIT1 in lockstep");
     expect_write_okay(RegCntCommit0, 32'h1234, "counter clear");
     read_register(RegCntCommit0, value);
-    check(value < earlier, $sformatf("registers: CNT_COMMIT0 %0d after the clear, %0d before",
-                                    value, earlier));
+    check(value < earlier, $sformatf(
+          "registers: CNT_COMMIT0 %0d after the clear, %0d before", value, earlier));
     read_register(12'h21C, value);
     check(value >= 1, "registers: no VP counted for the SYSTEM instruction of the start-up");
     read_register(12'h224, earlier);
@@ -810,8 +904,8 @@ module srr_tests;
     expect_write_error(RegCommand, CommandForceVp, "FORCE_VP while a drain is outstanding");
     wait_status(StatusDrained, StatusDrained, "registers: drain");
     read_register(RegStatus, value);
-    check(value[4] && status_context_state(value, 0) == 3'(CTX_DRAINED),
-          $sformatf("registers: STATUS %08x when drained", value));
+    check(value[4] && status_context_state(value, 0) == 3'(CTX_DRAINED), $sformatf(
+          "registers: STATUS %08x when drained", value));
     expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, "OCCUPANCY when drained");
     expect_register(RegIrqStatus, IrqDrained, IrqDrained, "DRAINED status bit");
     expect_register(12'h220, 32'h1, 32'hFFFF_FFFF, "CNT_VP_DRAIN");
@@ -851,13 +945,13 @@ module srr_tests;
     for (int slot = 0; slot < 8; slot++) begin
       read_register(12'(RegStJResult0 + 4 * slot), value);
       if (slot < int'(journal_slots)) begin
-        check(value[1:0] == 2'd0 && value[2] && value[15:8] == 0,
-              $sformatf("selftest: clean journal word, slot %0d reads %08x", slot, value));
+        check(value[1:0] == 2'd0 && value[2] && value[15:8] == 0, $sformatf(
+              "selftest: clean journal word, slot %0d reads %08x", slot, value));
       end
       read_register(12'(RegStCResult0 + 4 * slot), value);
       if (slot < int'(checkpoint_slots)) begin
-        check(value[1:0] == 2'd0 && value[2] && value[14:8] == 0,
-              $sformatf("selftest: clean checkpoint word, slot %0d reads %08x", slot, value));
+        check(value[1:0] == 2'd0 && value[2] && value[14:8] == 0, $sformatf(
+              "selftest: clean checkpoint word, slot %0d reads %08x", slot, value));
       end
     end
     expect_register(RegStCmpResult, 32'h0, 32'h1, "comparator with equal records");
@@ -869,14 +963,13 @@ module srr_tests;
     srr_tb_top.wait_cycles(4);
     for (int slot = 0; slot < int'(journal_slots); slot++) begin
       read_register(12'(RegStJResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd1 && value[2] && value[15:8] != 0,
-            $sformatf("selftest: journal word with one flip, slot %0d reads %08x", slot, value));
+      check(value[1:0] == 2'd1 && value[2] && value[15:8] != 0, $sformatf(
+            "selftest: journal word with one flip, slot %0d reads %08x", slot, value));
     end
     for (int slot = 0; slot < int'(checkpoint_slots); slot++) begin
       read_register(12'(RegStCResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd1 && value[2] && value[14:8] != 0,
-            $sformatf("selftest: checkpoint word with one flip, slot %0d reads %08x", slot,
-                      value));
+      check(value[1:0] == 2'd1 && value[2] && value[14:8] != 0, $sformatf(
+            "selftest: checkpoint word with one flip, slot %0d reads %08x", slot, value));
     end
     expect_register(RegStCmpResult, 32'h1, 32'h1, "comparator with one bit flipped");
     expect_write_okay(RegStJFlip, 32'h0000_8080 | (32'd70 << 8) | 32'd2, "ST_J_FLIP two bits");
@@ -884,14 +977,13 @@ module srr_tests;
     srr_tb_top.wait_cycles(4);
     for (int slot = 0; slot < int'(journal_slots); slot++) begin
       read_register(12'(RegStJResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd2, $sformatf("selftest: journal word with two flips, slot %0d reads %08x",
-                                          slot, value));
+      check(value[1:0] == 2'd2, $sformatf(
+            "selftest: journal word with two flips, slot %0d reads %08x", slot, value));
     end
     for (int slot = 0; slot < int'(checkpoint_slots); slot++) begin
       read_register(12'(RegStCResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd2,
-            $sformatf("selftest: checkpoint word with two flips, slot %0d reads %08x", slot,
-                      value));
+      check(value[1:0] == 2'd2, $sformatf(
+            "selftest: checkpoint word with two flips, slot %0d reads %08x", slot, value));
     end
 
     // The self-test verdicts never reach recovery
@@ -941,17 +1033,23 @@ module srr_tests;
       int unsigned intervals[5] = '{16, 64, 256, 700, 1024};
       mode = srr_mode_e'(draw() % 2);
       first = draw() % 4;
-      interval = intervals[draw() % 5];
+      interval = intervals[draw()%5];
       read_min = draw_range(1, 6);
-      prepare(mode, program_names[first], program_names[(first + 1 + draw() % 3) % 4],
-              interval);
+      prepare(mode, program_names[first], program_names[(first+1+draw()%3)%4], interval);
       srr_tb_top.u_mem.set_read_latency(read_min, read_min + draw_range(0, 30));
       srr_tb_top.u_mem.set_write_latency(draw_range(1, 60));
       srr_tb_top.u_mem.set_write_outstanding(draw_range(1, 8));
       srr_tb_top.u_mem.set_ready_percent(draw_range(25, 100));
       srr_tb_top.reg_write(RegWatermark, draw_range(8, 128));
-      note($sformatf("random: round %0d, %s mode, %s, interval %0d", round, mode_name(mode),
-                     srr_tb_top.program_file[0], interval));
+      note($sformatf(
+           "random: round %0d, %s mode, %s, interval %0d",
+           round,
+           mode_name(
+               mode
+           ),
+           srr_tb_top.program_file[0],
+           interval
+           ));
       srr_tb_top.boot();
 
       // Upsets and commands while the program runs; stop when every core is at halt
@@ -977,7 +1075,7 @@ module srr_tests;
               break;
             end
             action = draw() % 8;
-            core = (mode == MODE_SPLIT || action == 0) ? draw() % 2 : 0;
+            core   = (mode == MODE_SPLIT || action == 0) ? draw() % 2 : 0;
             if (action < 4) begin
               raise_parity(int'(core));
               injected++;
@@ -1008,10 +1106,10 @@ module srr_tests;
       // Every upset rolled back once
       read_rollbacks(rollbacks);
       read_register(RegErrInfo, info);
-      note($sformatf("random: %0d upsets, %0d rollbacks, ERR_INFO %08x", injected, rollbacks,
-                     info));
-      check(rollbacks == injected, $sformatf("random: %0d upsets gave %0d rollbacks", injected,
-                                             rollbacks));
+      note($sformatf("random: %0d upsets, %0d rollbacks, ERR_INFO %08x", injected, rollbacks, info
+           ));
+      check(rollbacks == injected, $sformatf(
+            "random: %0d upsets gave %0d rollbacks", injected, rollbacks));
       check(injected == 0 || info[31], "random: upsets but no error logged");
       expect_register(RegStatus, 32'h0, StatusEscalated, "random: no escalation");
     end
@@ -1025,15 +1123,16 @@ module srr_tests;
       int victim;
       logic [31:0] rollbacks;
       victim = (srr_mode_e'(mode) == MODE_SPLIT) ? 0 : 1;
-      note($sformatf("restore_error: %s mode, second error during the restore",
-                     mode_name(srr_mode_e'(mode))));
+      note($sformatf(
+           "restore_error: %s mode, second error during the restore", mode_name(srr_mode_e'(mode))
+           ));
       prepare(srr_mode_e'(mode), "sort", "crc", 256);
       srr_tb_top.boot();
       srr_tb_top.wait_cycles(2000);
       raise_parity(0);
 
       // Count beats to core 0 up to its restart; the fourth beat brings the second error
-      beats = 0;
+      beats  = 0;
       waited = 0;
       while (!srr_tb_top.dut_core_restore[0].restart && waited < 300) begin
         @(negedge srr_tb_top.clk);
@@ -1051,12 +1150,12 @@ module srr_tests;
         srr_tb_top.error("restore_error: the block escalated");
         continue;
       end
-      check(beats > RestoreBeats, $sformatf("restore_error: %0d beats, the restore did not start again",
-                                            beats));
+      check(beats > RestoreBeats, $sformatf(
+            "restore_error: %0d beats, the restore did not start again", beats));
       finish_program();
       read_rollbacks(rollbacks);
-      check(rollbacks == 1, $sformatf("restore_error: %0d rollbacks counted, expected 1",
-                                      rollbacks));
+      check(rollbacks == 1, $sformatf("restore_error: %0d rollbacks counted, expected 1", rollbacks
+            ));
     end
   endtask
 
@@ -1081,8 +1180,8 @@ module srr_tests;
       note($sformatf("system_escalation: reset request %0d cycles after the error", waited));
       read_register(RegErrInfo, info);
       read_register(RegStatus, status);
-      check(info[31] && info[3:0] == 4'(ERR_SYSTEM_WINDOW),
-            $sformatf("system_escalation: ERR_INFO %08x", info));
+      check(info[31] && info[3:0] == 4'(ERR_SYSTEM_WINDOW), $sformatf(
+            "system_escalation: ERR_INFO %08x", info));
       check(status[2], $sformatf("system_escalation: STATUS %08x", status));
       check(srr_tb_top.irq, "system_escalation: irq_o low after escalation");
       expect_register(RegIrqStatus, IrqEscalation, IrqEscalation, "ESCALATION status bit");
@@ -1129,17 +1228,20 @@ module srr_tests;
       a0 = srr_tb_top.u_core0.get_register(10);
       s1 = srr_tb_top.u_core0.get_register(9);
       read_rollbacks(rollbacks);
-      note($sformatf("device_once: %0d upsets, %0d rollbacks, %0d side effects", injected,
-                     rollbacks, srr_tb_top.u_periph.side_effects));
+      note($sformatf(
+           "device_once: %0d upsets, %0d rollbacks, %0d side effects",
+           injected,
+           rollbacks,
+           srr_tb_top.u_periph.side_effects
+           ));
       check(a0 == 32'd210, $sformatf("device_once: sum of SEQUENCE reads %0d, expected 210", a0));
       check(s1 == 32'd800, $sformatf("device_once: work counter %0d, expected 800", s1));
-      check(srr_tb_top.u_periph.fifo_pushes == 20,
-            $sformatf("device_once: %0d FIFO pushes", srr_tb_top.u_periph.fifo_pushes));
-      check(srr_tb_top.u_periph.side_effects == 40,
-            $sformatf("device_once: %0d side effects, expected 40",
-                      srr_tb_top.u_periph.side_effects));
-      check(rollbacks == injected, $sformatf("device_once: %0d upsets gave %0d rollbacks",
-                                             injected, rollbacks));
+      check(srr_tb_top.u_periph.fifo_pushes == 20, $sformatf(
+            "device_once: %0d FIFO pushes", srr_tb_top.u_periph.fifo_pushes));
+      check(srr_tb_top.u_periph.side_effects == 40, $sformatf(
+            "device_once: %0d side effects, expected 40", srr_tb_top.u_periph.side_effects));
+      check(rollbacks == injected, $sformatf(
+            "device_once: %0d upsets gave %0d rollbacks", injected, rollbacks));
 
       // The accesses came in program order
       size = srr_tb_top.u_periph.log_size();
@@ -1149,11 +1251,11 @@ module srr_tests;
         logic [31:0] data;
         srr_tb_top.u_periph.log_entry(index, write, offset, data);
         if (index % 2 == 0) begin
-          check(write && offset == PeriphFifo && data == 32'(20 - index / 2),
-                $sformatf("device_once: access %0d is %0d %03x %08x", index, write, offset, data));
+          check(write && offset == PeriphFifo && data == 32'(20 - index / 2), $sformatf(
+                "device_once: access %0d is %0d %03x %08x", index, write, offset, data));
         end else begin
-          check(!write && offset == PeriphSequence,
-                $sformatf("device_once: access %0d is %0d %03x", index, write, offset));
+          check(!write && offset == PeriphSequence, $sformatf(
+                "device_once: access %0d is %0d %03x", index, write, offset));
         end
       end
     end
