@@ -214,6 +214,7 @@ module srr_journal
   logic              [      NumContexts-1:0]                      parity_validated_error;
   srr_word_addr_t    [      NumContexts-1:0]                      parity_word_addr;
   logic              [      NumContexts-1:0]                      state_error;
+  logic              [      NumContexts-1:0]                      state_error_q;
 
   // Errors and status
   srr_error_t        [      NumContexts-1:0]                      error_q;
@@ -700,12 +701,22 @@ module srr_journal
     );
   end
 
+  // Register the state cross-check before ranking it, since the range compare over every entry
+  // fills most of a cycle. A state error escalates, so the extra cycle costs nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_error_q <= '0;
+    end else begin
+      state_error_q <= state_error | ring_pointer_error;
+    end
+  end
+
   // Rank the errors of each ring, state errors first
   always_comb begin
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
       error_d[ring] = '0;
       error_d[ring].cause = ERR_NONE;
-      if (state_error[ring] || ring_pointer_error[ring]) begin
+      if (state_error_q[ring]) begin
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = ERR_JOURNAL_STATE;
         error_d[ring].validated = 1'b1;

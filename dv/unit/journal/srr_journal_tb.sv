@@ -156,7 +156,6 @@ module srr_journal_tb;
   logic drain_noise_reading[NumBanks];
   logic drain_ring;
   logic drain_bank;
-  int unsigned drain_wait;
 
   // Run control and statistics
   int unsigned seed;
@@ -687,7 +686,6 @@ module srr_journal_tb;
         drain_noise_reading[bank] = 1'b1;
       end else if (seen_drain_grant[bank]) begin
         drain_reading = 1'b1;
-        drain_wait = 2;
       end
     end
   endtask
@@ -980,7 +978,11 @@ module srr_journal_tb;
 
   // Check the quiet rings and the error outputs
   task automatic check_state();
-    // The watermark follows the ring counts of the cycle before
+    // The watermark and the occupancy follow the ring counts of the cycle before
+    if (watermark_checked && occupancy != previous_count[0] + previous_count[1]) begin
+      fail($sformatf(
+           "occupancy %0d after %0d entries", occupancy, previous_count[0] + previous_count[1]));
+    end
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
       if (watermark_checked && watermark[ring] !=
           ((int'(previous_count[ring]) >= watermark_threshold()) &&
@@ -1108,7 +1110,6 @@ module srr_journal_tb;
   endtask
 
   task automatic run_phase(srr_mode_e mode, int unsigned length);
-    int unsigned guard;
     string name;
     name = (mode == MODE_SPLIT) ? "split" : "lockstep";
     $display("journal: %s mode, %0d cycles", name, length);
@@ -1127,7 +1128,6 @@ module srr_journal_tb;
       step();
     end
     quiesce();
-    guard = 0;
   endtask
 
   // Flip the parity flop of one tag entry
@@ -1332,7 +1332,6 @@ module srr_journal_tb;
     drain_reading = 1'b0;
     drain_ring = 1'b0;
     drain_bank = 1'b0;
-    drain_wait = 0;
     generating = 1'b0;
     expect_errors = 1'b0;
     watermark_checked = 1'b0;
