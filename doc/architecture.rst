@@ -1,0 +1,610 @@
+Sioule-RRU architecture
+=======================
+
+Sioule-RRU sits between the data ports of two RV32IM cores and memory. Each store a core issues
+is written into a store journal and reaches memory only after the epoch that holds it has been
+validated. The register writes that the cores report on their commit ports go into a
+double-buffered register checkpoint. When a unit detects an error, the sequencer discards the open
+epoch, streams the checkpoint back into the cores and restarts them at the last validation point
+(VP). What you see at the ports and registers is specified in the interface specification, which
+takes precedence where the two differ. The differences known today are listed at the end of this
+document.
+
+The block runs on one clock (96 MHz, 10.4 ns) and one active-low reset, whose release is
+synchronized by ``srr_reset_sync``. There is no clock-domain crossing.
+
+Block diagram
+-------------
+
+::
+
+                  +-------------+   +-------------+     +---------------+     +--------------+
+   core 0 AXI <-->|             |<->| core port 0 |---->|               |---->|              |
+                  | lockstep    |   +-------------+     | store journal |     | drain engine |
+   core 1 AXI <-->| AXI mirror  |<->| core port 1 |---->| tags in flops |     +--------------+
+                  | and compare |   +-------------+     | 2 SRAM banks  |            |
+                  +-------------+          ^            +---------------+            v
+                         |                 | answers       |         ^       +-------------+
+                         | store records   |      lookups  v         | reads | memory port |<-> memory
+                         v                 |        +-----------------+      | AXI master  |
+   commit, parity  +------------------+    +--------| load forwarding |<---->|             |
+   of both cores ->| commit interface |             +-----------------+ AR/R +-------------+
+                   +------------------+
+                         | aligned records
+                         v
+                   +------------------+   beats, restart    +---------------+
+                   | checkpoint files |-------------------->| restore ports |--> cores
+                   +------------------+                     +---------------+
+                         ^ VP, discard, restore                     ^ abort, halt
+                         |                                          |
+                   +--------------------+---------------------------+
+                   | recovery sequencer |<-- error reports of the units
+                   |                    |--> reset_request_o
+                   +--------------------+
+                         ^ configuration, commands, status, events
+                         v
+   APB <---------->+--------------------+
+                   | registers          |--> irq_o
+                   +--------------------+
+
+Units
+-----
+
+.. list-table:: Units and their files
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Unit
+     - Files
+     - What it does
+   * - Lockstep AXI
+     - ``srr_lockstep_axi.sv``
+     - Routes the cores to their ports. In lockstep it mirrors port 0's responses to core 1 two
+       cycles late, compares core 1's requests with core 0's delayed requests, pushes core 1's
+       store handshakes to its pending-store queue and confirms device reads.
+   * - Core ports
+     - ``srr_core_port.sv``, ``srr_core_port_fifo.sv``
+     - AXI4 slave per core. One request per cycle into a 4-entry in-order queue, B at acceptance,
+       bursts and transfers wider than 32 bits answered SLVERR, store reservations, load answers
+       in order, and answers with no side effect while squashed.
+   * - Commit interface
+     - ``srr_commit_if.sv``, ``srr_commit_pending_queue.sv``
+     - Registers the commit records, delays core 0's by the 2-cycle stagger in lockstep, compares
+       the aligned records and checks each store commit against an 8-entry pending-store queue.
+   * - Store journal
+     - ``srr_journal.sv``, ``srr_journal_tags.sv``, ``srr_journal_ring.sv``,
+       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``
+     - 128 tag entries in flops, two data banks, the request pipeline with its two-stage match,
+       the in-flight store table, ring pointers, flash validate and discard, tag parity, the
+       state cross-check and the bank arbiters.
+   * - Load forwarding
+     - ``srr_forward.sv``, ``srr_forward_select.sv``, ``srr_forward_bank.sv``,
+       ``srr_forward_memory.sv``
+     - Per-lane source selection, journal reads and decode, memory reads, the wait on older
+       validated entries, the slot hold and answers in dispatch order.
+   * - Drain engine
+     - ``srr_drain.sv``, ``srr_drain_lane.sv``
+     - Reads validated entries in ring order, decodes and corrects them, packs INCR bursts of up
+       to 4 beats, keeps up to 8 writes outstanding and frees entries on B.
+   * - Memory port
+     - ``srr_mem_port.sv``, ``srr_mem_port_skid.sv``
+     - Joins the drain's AW/W/B and forwarding's AR/R into one AXI4 master, with a register slice
+       on each channel.
+   * - Register checkpoint
+     - ``srr_checkpoint.sv``, ``srr_checkpoint_file.sv``, ``srr_checkpoint_stream.sv``
+     - Per core a file of 32 words with two Hsiao (39,32) slots each, the VP flip, a scrubber and
+       the restore streamer.
+   * - Recovery sequencer
+     - ``srr_sequencer.sv``, ``srr_sequencer_context.sv``, ``srr_sequencer_error_merge.sv``
+     - Per context the epoch state machine, VP triggers and conditions, the deferral hold, the
+       trap window, rollback, retry limit, escalation and the drain handshake.
+   * - Registers
+     - ``srr_apb_regs.sv``, ``srr_apb_counter.sv``
+     - APB4 slave with configuration, commands, status, error log, interrupts and counters.
+   * - Shared pieces
+     - ``srr_pkg.sv``, ``srr_hsiao_pkg.sv``, ``srr_hsiao_enc.sv``, ``srr_hsiao_dec.sv``,
+       ``srr_ram_1p.sv``, ``srr_clock_gate.sv``, ``srr_reset_sync.sv``
+     - Types and sizes, the generated H matrices, the (75,67) and (39,32) codes, and the RAM,
+       clock-gate and reset wrappers.
+
+The concurrent assertions of each unit are placed in ``rtl/sva/srr_<unit>_checker.sv`` and bound
+by ``rtl/sva/srr_<unit>_bind.sv``. ``rtl/srr.f`` and ``rtl/sva/srr_sva.f`` list the files.
+
+Modes
+-----
+
+The mode comes from CTRL.MODE. Software changes it only through the drain handshake, and the
+journal clears its rings when it sees the mode change.
+
+.. list-table:: Lockstep and split mode in the RTL
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Item
+     - Lockstep
+     - Split
+   * - Contexts
+     - Context 0 holds both cores
+     - Context c holds core c
+   * - Core ports
+     - Port 0 serves core 0. Core 1 receives port 0's responses two cycles later and its requests
+       are compared, not served.
+     - Each port serves its core
+   * - Journal
+     - One ring of 128 entries over both banks
+     - Ring c of 64 entries in bank c
+   * - Errors checked
+     - Commit compare, AXI request compare, both parity inputs, both pending-store queues, ECC,
+       tag parity, journal state
+     - The core's parity input and pending-store queue, ECC, tag parity, journal state
+   * - Checkpoint
+     - File c is written from core c's aligned records and both files flip at the VP. File 0
+       restores both cores and is copied into file 1 during the restore.
+     - File c is written from and restores core c
+   * - Restore port
+     - Abort and beats reach both cores in the same cycle. Halt and restart reach core 1 two
+       cycles after core 0.
+     - Independent
+   * - Drain
+     - One lane reads both banks and may take two entries per cycle
+     - Two lanes, one per bank, served round-robin
+
+While a lockstep context recovers, the mirror first pays core 1 the responses it still owes, and
+port 1 then answers core 1 until its restart, so that each core gets answers to the requests it
+made.
+
+Journal layout
+--------------
+
+Entry s of the journal (slot s, 0 to 127) keeps its tag in flops and its data word in row
+``s[6:1]`` of bank ``s[0]``. A ring position maps to a slot with ``srr_ring_slot``.
+
+.. list-table:: Ring position to slot
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - Slot
+     - Bank and row
+   * - Lockstep
+     - position (0 to 127)
+     - bank = position mod 2, row = position div 2
+   * - Split, ring p
+     - ``{position[5:0], p}`` (position 0 to 63)
+     - bank p, row = position
+
+.. list-table:: Contents of one entry
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``written``
+     - 1
+     - The entry holds a store (set when its SRAM write lands)
+   * - ``validated``
+     - 1
+     - The entry belongs to a closed epoch
+   * - ``newer_open``, ``newer_validated``
+     - 1, 1
+     - A newer open or validated entry of the same word exists in the ring
+   * - ``word_addr``, ``mask``, ``device``
+     - 30, 4, 1
+     - Word address, byte mask and device flag
+   * - ``parity``
+     - 1
+     - Even parity over address, mask and device flag
+   * - SRAM word
+     - 40
+     - Data (32) and 8 Hsiao check bits over address, mask, device flag and data, a (75,67) code
+
+Each bank is one ``srr_ram_1p`` of 64 rows by 40 bits, which maps onto the
+RM_IHPSG13_1P_64x64_c2_bm_bist macro when ``SRR_USE_MACROS`` is defined. The address, mask,
+device and parity flops of an entry are written through ``srr_clock_gate`` when the entry's SRAM
+write lands.
+
+Each ring keeps head, start and tail positions, with ``count = tail - head`` and
+``validated_count = start - head``. An allocation pointer runs ahead of the tail by the stores that
+have chosen a slot and not yet landed. A claim count adds the reservations of accepted stores to
+the occupied entries, and the ring reports store space while the claims are below its size. A
+coalesced store returns its claim one cycle after its select decision.
+
+Request pipeline
+----------------
+
+The journal takes one request per cycle from the two ports, round-robin. Cycle 0 below is the
+cycle in which it takes the request from the head of a port queue.
+
+.. list-table:: Request pipeline
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Cycle
+     - Stage
+     - Action
+   * - 0
+     - Intake
+     - The word address is compared with all written tags of the request's ring, and the
+       in-flight store table is searched for the same word. A store takes a free entry of the
+       in-flight table here. While the table (4 entries) is full, stores are not taken. The match
+       vector is registered.
+   * - 1
+     - Match
+     - A load is handed to forwarding with its match vector and the newest in-flight byte of each
+       lane. A store decides: coalesce onto the newest in-flight store of the word (waiting until
+       that store's merged word is final), coalesce into the open entry (one-hot select of the
+       match vector), or allocate the slot at the ring's allocation pointer (waiting while
+       forwarding holds that slot). Device stores always allocate.
+   * - 2
+     - Select
+     - A store that allocates, coalesces onto an in-flight store or covers all bytes of the open
+       entry moves on to the write stage. A store that needs the old word requests a read of its
+       bank.
+   * - 3
+     - Read
+     - The macro output of the granted read (stores with a read only).
+   * - 4
+     - Merge
+     - The registered code word is decoded and the store bytes are merged over it. An ECC error
+       here is reported as an error in open data.
+   * - 3 or 5
+     - Write
+     - The word is Hsiao encoded and written when the bank grants it. At that edge the tag flops
+       are set and the in-flight entry is released.
+
+A store therefore lands at the end of cycle 3 at the earliest, or cycle 5 when it merges with an
+SRAM word. Until it lands, later requests of the same ring see it in the in-flight table. A store
+behind another store of the same word waits in the match stage until that store's merge is final.
+The port does not dispatch a store while a load it dispatched earlier is unanswered.
+
+Each bank serves one access per cycle. Its arbiter rotates the priority among four requesters
+(forwarding read, drain read, insert read, insert write) after each grant, so none of them waits
+more than three cycles for a free bank. A read's code word leaves the bank two cycles after the
+grant, with the address, mask and device fields taken from the tag flops and the data and check
+bits from the registered macro output.
+
+Load forwarding
+---------------
+
+Forwarding accepts one load per cycle from the match stage (cycle L below) and keeps up to two
+loads per core in its load table.
+
+.. list-table:: Forwarding pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Action
+   * - L
+     - Each needed lane picks its source with the live tags: in-flight bytes, else the open
+       entry, else the newest validated entry if its mask has the lane, else memory. The chosen
+       slots are recorded and held. A memory read can be issued at once when no older validated
+       entry matches.
+   * - L+1
+     - The read requests are presented to the banks, one per bank per cycle.
+   * - L+3
+     - The code word arrives and is decoded. An error is classed by the entry's validated bit at
+       the grant.
+   * - L+4
+     - The corrected word is registered and merged into the load's word. A complete load
+       answers.
+   * - L+5
+     - The answer reaches the port.
+
+.. list-table:: Lookup to answer, shortest (forwarding unit test)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Sources
+     - Cycles
+   * - In-flight bytes only
+     - 2
+   * - One journal read, or two reads in different banks
+     - 5
+   * - Two reads in the same bank
+     - 6
+   * - Memory
+     - R arrival at forwarding + 1 (4 with memory answering in 2)
+
+A lane that would come from memory while an older validated entry of the word still holds that
+byte makes the load wait. The load re-checks the written bit of those slots in each cycle and
+reads memory once they have drained. Device loads take all lanes from memory with AxCACHE 0, and their
+reads are issued only when the sequencer releases them at the port. Forwarding reports a decode
+as busy for the sequencer from the read request of an open entry until its decode.
+
+Drain engine
+------------
+
+Each lane follows its ring from the head. It requests entries below ``start`` only, and while its
+8-beat buffer has room. In lockstep the lane requests both banks in one cycle when two entries are
+waiting. G below is the cycle of a read grant.
+
+.. list-table:: Drain pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Action
+   * - G
+     - The bank grants the read. The entry's address and device flag are registered from the tags.
+   * - G+1
+     - The burst is planned from the tags: the entry continues the open run when it is a normal
+       entry at the next word address in the same 4 KiB page and the run has fewer than 4 beats.
+   * - G+2
+     - The code word is decoded and the corrected beat is written into the buffer. A single error
+       is reported as corrected. A double error stops all further AWs (containment). A beat
+       whose address or device flag the decoder corrected ends the burst.
+   * - G+3
+     - A transaction whose beats are all decoded may issue. A device entry issues alone and only
+       with no write outstanding, and nothing issues while it is outstanding. The AW leaves the
+       drain one cycle later and the memory port one cycle after that.
+
+W beats follow in AW order from the buffer. Up to 8 transactions are outstanding on ID 0. Each B
+frees the transaction's entries at the head of its ring one cycle later, and SLVERR or DECERR is
+reported with the transaction's address. In split mode the two lanes are served round-robin.
+
+With sequential addresses, 20 cycles of write latency and 8 writes outstanding, the drain unit
+test measured 0.988 beats per cycle in lockstep and 0.995 in split mode (``make unit-drain``).
+
+Register checkpoint
+-------------------
+
+Each word of a file has two slots, a select bit naming the checkpoint slot, and a dirty bit. A
+valid aligned commit writes ``rd_value`` into the log slot of word ``rd`` and ``next_pc`` into the
+log slot of word 0, and sets their dirty bits. At a VP each word that is dirty or written in that
+cycle flips its select bit, and dirty clears, winning over the set of the same cycle. A discard
+clears dirty. A boot writes zeros and the boot address into the checkpoint slots.
+
+The restore streamer reads two checkpoint words per cycle. P below is the cycle of the restore
+pulse from the sequencer.
+
+.. list-table:: Restore stream
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Action
+   * - P+1
+     - Words 0 and 1 are read from the slots that the select bits name.
+   * - P+2
+     - The words are registered and decoded. Single errors are corrected and written back. In
+       lockstep the words are also written into file 1's checkpoint slots, which is how file 1
+       becomes a copy of file 0.
+   * - P+3 to P+18
+     - Beats 0 to 15 (beat k carries words 2k and 2k+1, word 0 is the PC)
+   * - P+19
+     - Restart of core 0 (split: core c) with the checkpoint PC
+   * - P+21
+     - Restart of core 1 in lockstep
+
+While no restore runs, a scrubber reads one slot per cycle. It corrects single errors in place,
+escalates on a double error in a checkpoint slot and rolls back on a double error in a dirty log
+slot. A double error in the restore stream escalates.
+
+Recovery sequencer
+------------------
+
+Validation points
+~~~~~~~~~~~~~~~~~
+
+A context takes a VP in a cycle in which a trigger is pending and all conditions hold. Its
+``seq_journal_validate_o`` and checkpoint VP pulse in that cycle and take effect at its closing
+edge. The open entries of the ring become validated, ``start`` moves to ``tail``, and the
+checkpoint flips, so the next PC of the last commit becomes the restart PC.
+
+The triggers are:
+
+* the interval count reaching INTERVAL, counting this cycle's commit,
+* the ring at or above the watermark with an open epoch,
+* a device load at the head of a port queue,
+* a trap or SYSTEM commit, or one seen earlier in the open epoch,
+* a drain request, once the cores have been halted for 4 cycles,
+* COMMAND.FORCE_VP.
+
+The conditions are:
+
+* no store of the context in the core-port queues or in the journal's in-flight table,
+* no decode of an open entry busy in the journal or forwarding,
+* the pending-store queues empty after this cycle's pop,
+* no error report of the context and no escalation in this cycle.
+
+A trigger that has waited 8 cycles in the running state raises the write hold toward the ports
+until the VP. A trap or SYSTEM commit that cannot take its VP in the cycle of the commit halts the
+cores. After they have been halted for 4 cycles the context takes the VP, streams the new
+checkpoint and restarts them.
+
+Rollback
+~~~~~~~~
+
+A unit registers its error report before the sequencer sees it (the drain registers it twice).
+D below is the cycle in which the unit detects the error. In lockstep, core 0's parity input is
+detected 3 cycles after the pin, core 1's 1 cycle after.
+
+.. list-table:: Recovery sequence (core halting one cycle after abort)
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Action
+   * - D+1
+     - The report reaches the sequencer, which chooses rollback or escalation (retry count, trap
+       window). No VP is taken in this cycle.
+   * - D+2
+     - Abort to the cores of the context, journal discard, and squash of the ports, forwarding
+       and the commit records, stagger line included.
+   * - D+3
+     - The cores report halted.
+   * - D+4
+     - Restore pulse and checkpoint discard
+   * - D+7 to D+22
+     - Restore beats
+   * - D+23
+     - Restart of core 0 (split: core c). The port of each core leaves squash when its core
+       restarts.
+   * - D+25
+     - Restart of core 1 in lockstep
+
+The trap window counts the trap and SYSTEM retirements that the commit interface reports ahead
+of squash and stagger. A SYSTEM instruction that retires while the abort takes effect, or that
+is still in the stagger line, therefore turns the rollback into an escalation.
+
+An error report that would roll back and reaches the sequencer within 13 cycles of the restore
+pulse starts the stream again with no new abort. A later one starts a new abort. The drain keeps
+running through the whole sequence.
+
+An uncorrectable error in validated data, a journal state error, a rollback with the retry count
+at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
+cores are aborted and halted, the drain issues no further AW and ``reset_request_o`` rises. The
+drain also stops by itself in the cycle in which it decodes a double error.
+
+Drain handshake
+~~~~~~~~~~~~~~~
+
+COMMAND.DRAIN halts the cores of each context of the mode. Once they have been halted for 4
+cycles the context takes its VP, waits until its ring is empty and the drain has no write of the
+ring outstanding, and reports DRAINED. COMMAND.RESUME restores each core of the mode then in
+CTRL.MODE from its checkpoint and restarts it, so a restore into lockstep streams file 0 to both
+cores and copies it into file 1.
+
+Budgets
+-------
+
+.. list-table:: Budgets of the architecture plan and the RTL
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Budget
+     - Plan
+     - RTL
+   * - Clock
+     - 10.4 ns
+     - Two-stage match (compare, then one-hot select), SRAM output registered before the
+       decoders, forwarding merge in a separate stage. The slack comes from ``make synth``, which
+       was not run for these figures.
+   * - Recovery
+     - 48 cycles
+     - D+25 in lockstep and D+23 in split mode by the sequence above, 28 cycles from core 0's
+       parity pin in lockstep. The top-level runs measured 23 cycles from abort to the last
+       restart, and 33 with a second error during the restore (``restore_error``).
+   * - Commit-rate loss
+     - Under 2% at interval 256
+     - ``make perf`` measured 0.74% in lockstep and 3.27% in split mode, where most VPs come from
+       the watermark. The split target is not met.
+   * - SRAM ports
+     - 1 access per bank per cycle
+     - As planned, with a rotating four-way arbiter per bank
+   * - RAM
+     - 2 macros of 64x64
+     - 2 banks of 64 rows by 40 bits
+   * - Flops
+     - About 16,500
+     - 21,603 flop bits after Yosys elaboration (``proc``, ``flatten``, ``opt -fast``): 18,307
+       in registers and 3,296 in queues and buffers that synthesis maps to flops
+   * - Cells
+     - About 55,000
+     - Reported by ``make synth``, not run for these figures
+
+Where the rules sit
+-------------------
+
+.. list-table:: Rules of the plan in the RTL
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Rule
+     - Files
+   * - Readys low in reset, one request per cycle, write before read, B at acceptance, bursts
+       and wide transfers answered SLVERR
+     - ``srr_core_port.sv``, ``srr_mem_port_skid.sv``
+   * - A store is accepted only with a free, reserved ring entry
+     - ``srr_core_port.sv``, ``srr_journal_ring.sv``
+   * - Lockstep mirror, request compare, device read confirmation
+     - ``srr_lockstep_axi.sv``
+   * - Commit alignment and compare, pending-store check
+     - ``srr_commit_if.sv``, ``srr_commit_pending_queue.sv``
+   * - Two-stage match, coalescing, one open entry per word
+     - ``srr_journal.sv``, ``srr_journal_tags.sv``, assertion ``a_one_open_per_word`` in
+       ``srr_journal_checker.sv``
+   * - In-flight store table, newest store per lane by age
+     - ``srr_journal_inflight.sv``
+   * - Tag parity and the w/v cross-check against the pointers
+     - ``srr_journal_tags.sv``, ``srr_journal_ring.sv``
+   * - Bank arbitration
+     - ``srr_journal_bank.sv``
+   * - Lane priority, wait on older validated entries, memory read after the lookup, slot hold
+     - ``srr_forward_select.sv``, ``srr_forward.sv``, ``srr_forward_memory.sv``
+   * - In-order drain, bursts, 8 outstanding, device writes alone, SLVERR, containment
+     - ``srr_drain.sv``, ``srr_drain_lane.sv``
+   * - Two-slot checkpoint, VP flip, scrubber, restore stream, file copy
+     - ``srr_checkpoint_file.sv``, ``srr_checkpoint_stream.sv``, ``srr_checkpoint.sv``
+   * - VP triggers and conditions, deferral hold, trap window, retry limit, rollback,
+       escalation, device-load release, drain handshake
+     - ``srr_sequencer_context.sv``, ``srr_sequencer.sv``, ``srr_sequencer_error_merge.sv``
+   * - Registers, error log, counters, interrupt
+     - ``srr_apb_regs.sv``, ``srr_apb_counter.sv``
+
+Protocol models
+---------------
+
+Two Murphi models check the protocol ahead of the RTL. ``make model`` compiles them with rumur and
+runs each for at most 300 seconds.
+
+``model/srr_protocol.m`` exchanges the messages of one journal ring: stores and device stores of
+the open epoch, validate, rollback, drain issue, the memory write and the B response, and a
+one-register checkpoint. Its constants are 2 addresses, 2 values, a ring of 3 entries, 2 writes
+outstanding and 2 epochs per run. Each message asserts that its state expects it. The model checks
+that writes reach memory in ring order, that a device write sees memory as program order had it
+when the device store was accepted, that a rollback restores the register value of the VP, and
+that memory equals the validated image once the journal is empty, together with one open entry
+per address and no open entry issued. It leaves out loads, ECC, bursts, SLVERR, split mode, device
+loads and the replay entry, escalation, the VP conditions and all timing. It passes through
+684,480 states. It fails within 5,153 states when the hold of stores behind an open device entry
+is removed, and within 90 states when the VP-cycle register write is applied after the flip.
+
+``model/srr_pipeline.m`` runs the insert and lookup pipeline cycle by cycle: match, select, SRAM
+read, then write or load answer, with the tags, the in-flight table, VP flash, discard, the drain
+of the head entry and slot reuse. Its constants are 2 slots, 1 word address, 2 byte lanes and 2
+in-flight entries, and its stores write the whole word or lane 0 alone. In each cycle it takes any
+request, a VP request or an error, and a drain step. A load chooses the source of each lane at
+select and reads those sources in the next stage. The model asserts that each load returns the
+newest byte of each lane it needs, and it checks one open entry per address and that memory
+equals the validated image once everything is empty. It leaves out the banks and their
+arbitration, ECC, the second context, device accesses, the port queue and reservations, memory
+latency, bursts and the wait of the drain for its B, and it holds one load per stage. It passes
+through 2,531,320 states, which took 535 seconds on a shared 8-core machine, past the 300 seconds
+that ``make model`` allows.
+
+The modelling had to decide these rules, which the RTL follows:
+
+* The in-flight table is searched in age order so that the newest store of a lane wins
+  (``older_q`` in ``srr_journal_inflight.sv``).
+* A store enters the in-flight table only when the table has a free entry. Otherwise it waits
+  (the journal does not take it from the port).
+* A store behind an in-flight store of the same word whose merge is still pending waits until
+  that merge is final.
+* A load chooses the source of each lane once and reads that source even if a VP comes in
+  between. A VP turns the ``newer_open`` of an older validated entry into ``newer_validated``, so
+  a load that chose again after it would skip that entry and read memory before the entry has
+  drained. Forwarding records the chosen slots at the lookup for this reason.
+
+Differences from the specification
+----------------------------------
+
+These points of the RTL differ from the interface specification or from the plan. The design
+review names the tests and runs that show them.
+
+* Error reports reach the sequencer one cycle after detection, so a VP can still be taken in the
+  cycle in which an error is detected. The commit of that cycle then goes into the checkpoint,
+  and the rollback that follows returns to that VP.
+* There is no device replay entry. A rollback drops the response of an issued device read like
+  any other read, and the re-executed load reads the device again.
+* An accepted device store is not a VP trigger, and later stores are not held behind an open
+  device entry. A second device store to a word in one epoch allocates a second open entry.
+* There is no tag repair. A tag parity error in a validated entry is reported as corrected in
+  each cycle until the entry drains, which blocks the VPs of the context, and the drain writes
+  the address corrected by its decoder. A load of that word does not match the flipped tag.
+* The ports of a context that is halted after reset or drained serve requests as usual. A store
+  presented then enters the journal, and in lockstep core 1 receives core 0's mirrored responses.
+  The specification answers such requests with no side effect, as during a rollback.
+* The self-test registers exist, but the decoders and the comparator have no self-test inputs.

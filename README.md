@@ -1,0 +1,114 @@
+# Sioule-RRU
+
+Sioule-RRU is a rollback-recovery block for two RV32IM cores, written in SystemVerilog for IHP
+SG13G2 at 96 MHz. It sits between the cores' data ports and memory. Every store waits in a
+128-entry store journal, protected by a Hsiao SEC-DED code, until the epoch that wrote it is
+validated, and only then drains to memory. Register writes reported on the cores' commit ports go
+into a double-buffered checkpoint at no stall cost. When an error is detected, the open epoch is
+discarded, the cores are restored from the checkpoint and execute again from the last validation
+point.
+
+```
+ core0 AXI ──► core port 0 ─┐                          ┌──► memory port (AXI4) ──► memory
+ core1 AXI ──► core port 1 ─┼─► store journal ──► drain engine ─┘        ▲
+   (lockstep mirror and     │    tags in flops,                           │
+    request compare)        │    data in 2 SRAM banks                     │
+                            └─► load forwarding ◄── memory reads ─────────┘
+ core0/1 commit ──► commit interface, lockstep checker ──► register checkpoint (2 files)
+ core0/1 parity ──────────┴──► recovery sequencer ◄──────────┴──► restore ports
+ APB ──► registers (configuration, status, error log, counters, injection)
+```
+
+## Features
+
+- Two modes set through APB: lockstep (the cores run two cycles apart, commit records and core 1's
+  AXI requests are compared, one 128-entry journal) and split (each core has its own context and a
+  64-entry ring).
+- Store journal with a two-stage address match, an in-flight store table, coalescing with
+  read-merge, flash validate and discard, tag parity and a pointer cross-check.
+- Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
+  validated entry and memory.
+- Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
+  read-out and containment on an uncorrectable word.
+- Register checkpoint with a coalesced log, a one-cycle merge at each validation point, a scrubber
+  and a restore streamer that sends two registers per cycle.
+- Recovery sequencer with the validation-point triggers (interval 16 to 1,024, watermark, device
+  load, trap or SYSTEM instruction, drain request, software force) and the 8-cycle deferral hold.
+- APB4 register block with a C header (`sw/srr_regs.h`).
+
+The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
+review of the plan `doc/design_review.rst`.
+
+## Running it
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, and from Debian
+`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch` and `rumur`. `.ci/run` installs
+the Debian packages and runs the test command:
+
+```
+make lint elab test
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, with and without the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
+| `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
+| `make perf` | Commit-rate loss at interval 256 in both modes |
+| `make model` | The two Murphi models in `model/` with rumur (outside CI) |
+| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
+
+Spike is not served by any package registry here. QEMU's RV32 system emulator stands in for it:
+`scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
+and writes the registers and the program's data region, which the testbench compares at the end
+of every program run.
+
+## Measured results
+
+| Figure | Target | Measured | Target met | Measured by |
+|---|---|---|---|---|
+| Commit-rate loss, lockstep, interval 256 | under 2% | 0.74% | yes | `make perf` |
+| Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
+| Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
+| Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
+| Cells, full size | about 55,000 (plan) | 128,368 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 21,269 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +0.60 ns | yes | `make synth` |
+
+The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
+(`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
+
+## Known issues
+
+Each line names a failing test, a missed target or a feature not yet built, with its reason.
+The four failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
+as KNOWN without failing.
+
+| Item | Kind | Reason |
+|---|---|---|
+| Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
+| Cells 128,368 and flops 21,269 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells; the tag registers are not yet written through clock gates, and the counters, decoders and queues are larger than the plan counted |
+| `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
+| `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
+| `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
+| `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
+| Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
+| A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
+| Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
+| Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
+| Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
+| Coverage, formal and mutant targets | not built | The mutant table is being drawn; coverage and SymbiYosys proofs are not started |
+| Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
+| `model/srr_pipeline.m` run time | limit | It explores about 2.5 million states; on a loaded 8-core machine it took 518 s, past the five-minute limit, and on an idle one it has not been timed |
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | The RTL (`srr.f`), the bound assertion checkers (`sva/srr_sva.f`) and the lint waivers |
+| `dv/` | The top-level testbench (`tb/`), programs (`tests/cases/`) and unit testbenches (`unit/`) |
+| `model/` | Murphi models of the validate, drain and rollback protocol and of the insert and lookup pipeline |
+| `doc/` | Specification, architecture and design review, in reStructuredText |
+| `syn/` | OpenROAD-flow configuration, constraints and the timing report script |
+| `sw/` | C register header |
+| `scripts/` | Hsiao table generator, golden-state extraction, elaboration check, model runner |
