@@ -418,8 +418,10 @@ Rollback
 ~~~~~~~~
 
 A unit registers its error report before the sequencer sees it (the drain registers it twice).
-D below is the cycle in which the unit detects the error. In lockstep, core 0's parity input is
-detected 3 cycles after the pin, core 1's 1 cycle after.
+D below is the cycle in which the unit detects the error. The commit interface takes a parity
+input one cycle before the record of that cycle reaches the aligned stream, so that the report
+arrives together with the record and no VP can include it. D is then the cycle of the pin, or two
+cycles after it for core 0 in lockstep.
 
 .. list-table:: Recovery sequence (core halting one cycle after abort)
    :header-rows: 1
@@ -484,12 +486,12 @@ Budgets
        was not run for these figures.
    * - Recovery
      - 48 cycles
-     - D+25 in lockstep and D+23 in split mode by the sequence above, 28 cycles from core 0's
-       parity pin in lockstep. The top-level runs measured 23 cycles from abort to the last
-       restart, and 33 with a second error during the restore (``restore_error``).
+     - D+25 in lockstep and D+23 in split mode by the sequence above, 27 cycles from core 0's
+       parity pin in lockstep. The top-level runs measured at most 23 cycles from abort to the
+       last restart, and 32 with a second error during the restore (``restore_error``).
    * - Commit-rate loss
      - Under 2% at interval 256
-     - ``make perf`` measured 0.74% in lockstep and 3.27% in split mode, where most VPs come from
+     - ``make perf`` measured 0.74% in lockstep and 3.08% in split mode, where most VPs come from
        the watermark. The split target is not met.
    * - SRAM ports
      - 1 access per bank per cycle
@@ -499,8 +501,8 @@ Budgets
      - 2 banks of 64 rows by 40 bits
    * - Flops
      - About 16,500
-     - 21,603 flop bits after Yosys elaboration (``proc``, ``flatten``, ``opt -fast``): 18,307
-       in registers and 3,296 in queues and buffers that synthesis maps to flops
+     - 21,731 flop bits after Yosys elaboration (``proc``, ``flatten``, ``opt -fast``), of which
+       18,435 sit in registers and 3,296 in queues and buffers that synthesis maps to flops
    * - Cells
      - About 55,000
      - Reported by ``make synth``, not run for these figures
@@ -594,9 +596,10 @@ Differences from the specification
 These points of the RTL differ from the interface specification or from the plan. The design
 review names the tests and runs that show them.
 
-* Error reports reach the sequencer one cycle after detection, so a VP can still be taken in the
-  cycle in which an error is detected. The commit of that cycle then goes into the checkpoint,
-  and the rollback that follows returns to that VP.
+* A commit mismatch or a pending-store error reaches the sequencer one cycle after the aligned
+  record that shows it, so a VP can still be taken in the cycle of that record. The record then
+  goes into the checkpoint, and the rollback that follows returns to that VP. Parity inputs are
+  taken early enough to avoid this.
 * There is no device replay entry. A rollback drops the response of an issued device read like
   any other read, and the re-executed load reads the device again.
 * An accepted device store is not a VP trigger, and later stores are not held behind an open

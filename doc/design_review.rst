@@ -8,9 +8,7 @@ the plan. Where the RTL does not have the fix yet, the row says so.
 
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
-make targets. The results quoted are those of the runs listed under `Runs`_. With the present
-RTL all top-level runs fail on the AxCACHE value of the memory port, so the top-level results
-in the table are those of a run with AxCACHE set to the specified ``4'b0010``.
+make targets. The results quoted are those of the runs listed under `Runs`_.
 
 Findings
 --------
@@ -74,7 +72,7 @@ Findings
      - The drain packs up to 4 sequential normal entries of one ring in one 4 KiB page into an
        INCR burst (``srr_drain_lane.sv``). The target is measured in both modes.
      - ``make unit-drain``: 0.988 beats per cycle in lockstep and 0.995 in split mode, checked
-       against 0.9. ``make perf``: loss 0.74% in lockstep, but 3.27% in split mode, where the
+       against 0.9. ``make perf``: loss 0.74% in lockstep, but 3.08% in split mode, where the
        watermark triggers most VPs. The split target is not met yet.
    * - R6
      - An upset in core 0's load address makes it read A' while core 1 asks for A. Core 1
@@ -95,9 +93,10 @@ Findings
      - From the registered error until restart the ports accept and answer all requests with no
        side effect, the commit records of the context are masked, stagger line included, and the
        journal drops the context's stores in its pipeline and in-flight table.
-     - ``make unit-coreside`` (rollbacks under traffic) passes. ``random`` (parity and
-       commit upsets while programs run, reference model checks that no discarded store reaches
-       memory): its first two rounds pass these checks.
+     - ``make unit-coreside`` (rollbacks under traffic) passes. ``random`` injects parity and
+       commit upsets while programs run, and the reference model checks that no discarded store
+       reaches memory. It fails now: its lockstep round at interval 16 (352 upsets, each rolled
+       back once) ends with x2 and x8 unlike the golden state, which is not analysed yet.
    * - R8
      - A device read outstanding at a rollback is done twice: its response is dropped, the
        replay buffer stays empty, and the re-executed load reads the device again. A VP after the
@@ -106,8 +105,8 @@ Findings
      - The specification keeps the response in a replay entry allocated at issue and releases
        it at the first VP after the load's commit. Not built yet: there is no replay entry, and a
        rollback drops the device response like any other.
-     - ``device_once`` fails now: 50 side effects where 40 are expected, SEQUENCE reads summing
-       to 308 instead of 210.
+     - ``device_once`` fails now: 48 side effects where 40 are expected, and the SEQUENCE reads
+       sum to 293 instead of 210.
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
        not, so the re-executed instruction loses the old sp. A re-executed trap clears MPIE the
@@ -116,10 +115,9 @@ Findings
      - An error flagged after a trap or SYSTEM commit and before its VP escalates (cause 12), and
        the core is halted right after such a commit when the VP cannot be taken in its cycle
        (``srr_sequencer_context.sv``).
-     - ``make unit-sequencer`` (``test_system_window``) passes. ``system_escalation`` fails
-       now: the VP is taken in the cycle of the CSR commit, and the parity error of that cycle
-       reaches the sequencer one cycle later and rolls back to that VP (cause 3) instead of
-       escalating.
+     - ``make unit-sequencer`` (``test_system_window``) passes. ``system_escalation`` passes.
+       It relies on the commit interface taking a parity input one cycle ahead of its record,
+       so that a parity error in the cycle of the CSR commit blocks the VP of that cycle.
    * - R10
      - A validated, issued entry with a tag upset waits for its repair. Its B frees it, a held
        store reallocates it, and the repair writes the old address over the new entry's tag.
@@ -137,7 +135,7 @@ Findings
      - A rollback aborts the cores (acknowledge within 2 cycles), the ports answer all requests
        during recovery, both cores get the beats in the same cycles with core 1's restart two
        cycles later, and an error during a restore restarts the stream without a new abort.
-     - ``restore_error`` passes (24 beats before the restart, 33 cycles from the first abort).
+     - ``restore_error`` passes (23 beats before the restart, 32 cycles from the first abort).
        ``make unit-sequencer`` (``test_rollback``, ``test_restore_restart``) passes. The
        reference model checks 48 cycles on each recovery of the top-level runs, counted from
        the abort, which comes 2 cycles after detection (worst 23 cycles).
@@ -149,7 +147,9 @@ Findings
      - Wide word registers (tag fields, checkpoint slots) are written through
        ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs at
        a journal depth of 32 from the same config.
-     - ``make synth`` and ``make pnr``, not run yet. A Yosys elaboration counts 21,603 flop bits.
+     - ``make synth``: 126,986 cells, 21,285 flops, 256 clock gates and the two macros, with
+       +0.33 ns setup slack at the slow corner before placement. The cell count is far above the
+       plan's figure and stands in the README's known issues. ``make pnr`` has not been run.
    * - R13
      - One program run per injection at about 30,000 cycles is 6×10^8 cycles for 20,000 upsets,
        about 25 minutes on a 2-core machine with assertions and the model on.
@@ -247,18 +247,13 @@ The results in the table come from these runs.
        ``make unit-hsiao``
      - Pass
    * - ``make top-test``
-     - All 21 runs fail. Each of them reports the AxCACHE of the memory port, ``4'b0011`` where
-       the reference model expects ``4'b0010``.
-   * - ``make top-test`` with AxCACHE ``4'b0010``
-     - 15 pass. ``registers`` fails on the self-test result slots, ``system_escalation`` as in
-       R9, ``core_bursts`` because 8-byte transfers are answered OKAY, ``device_once`` as in R8,
-       ``reset_traffic`` because requests after a reset enter the journal and core 1 receives
-       core 0's response IDs, and ``random`` because its third round ends in an escalation that
-       the reference model predicts, after which its commands get PSLVERR until the watchdog
-       expires. Its first two rounds rolled back once for each of 175 and 57 upsets.
-   * - ``make perf`` with AxCACHE ``4'b0010``
-     - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.27% and 3.26%, which fails
-       the target. Split mode took 1,679 watermark VPs and 2 interval VPs, with no journal-full
-       stall and a peak occupancy of 116.
+     - 17 of 21 runs pass. ``registers`` fails on the self-test result slots, which read 0.
+       ``device_once`` fails as in R8. ``reset_traffic`` fails because requests presented after
+       a reset enter the journal (OCCUPANCY reads 1) and core 1 receives core 0's response IDs.
+       ``random`` fails as in R7.
+   * - ``make perf``
+     - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.08% on each core, which
+       fails the target. Split mode took 3,909 watermark VPs and 2 interval VPs, with no
+       journal-full stall and a peak occupancy of 118.
 
 Neither ``make synth`` nor ``make pnr`` has been run for this table.

@@ -58,6 +58,12 @@ make lint elab test
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
+On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
+testbenches pass, and 17 of the 21 top-level runs pass while the other four are the known
+failures listed below. All four programs match the golden state in lockstep and in split mode.
+On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
+builds.
+
 Spike is not served by any package registry here. QEMU's RV32 system emulator stands in for it:
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
 and writes the registers and the program's data region, which the testbench compares at the end
@@ -71,9 +77,9 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
-| Cells, full size | about 55,000 (plan) | 128,368 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 21,269 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +0.60 ns | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
 
 The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
 (`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
@@ -87,7 +93,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
-| Cells 128,368 and flops 21,269 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells; the tag registers are not yet written through clock gates, and the counters, decoders and queues are larger than the plan counted |
+| Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
@@ -97,7 +103,7 @@ as KNOWN without failing.
 | Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
 | Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
 | Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
-| Coverage, formal and mutant targets | not built | The mutant table is being drawn; coverage and SymbiYosys proofs are not started |
+| Coverage, formal and mutant targets | not built | The 30 mutant rows are drawn and committed in `dv/mutants/mutants.tsv`, but their runs are not finished and no mutant target is in CI yet; coverage and SymbiYosys proofs are not started |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | `model/srr_pipeline.m` run time | limit | It explores about 2.5 million states; on a loaded 8-core machine it took 518 s, past the five-minute limit, and on an idle one it has not been timed |
 
