@@ -15,25 +15,29 @@ module srr_commit_if
     input  logic              [NumContexts-1:0] seq_commit_squash_i,
     output srr_commit_t       [   NumCores-1:0] commit_aligned_o,
     output logic              [NumContexts-1:0] commit_seq_pending_empty_o,
-    output srr_error_t        [NumContexts-1:0] commit_seq_error_o
+    output srr_error_t        [NumContexts-1:0] commit_seq_error_o,
+    output logic              [   NumCores-1:0] commit_seq_system_retired_o
 );
 
   localparam int unsigned Leader = 0;
   localparam int unsigned Follower = 1;
+  localparam logic [6:0] OpcodeSystem = 7'b1110011;
 
   logic                            lockstep;
   logic        [     NumCores-1:0] core_squash;
 
   logic        [     NumCores-1:0] input_valid_q;
   srr_commit_t [     NumCores-1:0] input_record_q;
-  logic        [     NumCores-1:0] input_parity_q;
+  logic        [     NumCores-1:0] input_system_q;
 
   logic        [StaggerCycles-1:0] stagger_valid_q;
   srr_commit_t [StaggerCycles-1:0] stagger_record_q;
-  logic        [StaggerCycles-1:0] stagger_parity_q;
+  logic        [StaggerCycles-1:0] leader_parity_q;
 
   srr_commit_t [     NumCores-1:0] aligned;
-  logic        [     NumCores-1:0] aligned_parity;
+  logic        [     NumCores-1:0] leading_parity;
+  srr_addr_t   [     NumCores-1:0] leading_pc;
+  srr_commit_t [     NumCores-1:0] leading;
   logic                            commit_mismatch;
 
   logic        [     NumCores-1:0] pending_check_error;
@@ -45,6 +49,7 @@ module srr_commit_if
   logic        [  NumContexts-1:0] context_mismatch;
   srr_addr_t   [  NumContexts-1:0] context_store_addr;
   srr_addr_t   [  NumContexts-1:0] context_pc;
+  srr_addr_t   [  NumContexts-1:0] context_parity_pc;
   srr_error_t  [  NumContexts-1:0] error_q;
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
@@ -54,18 +59,22 @@ module srr_commit_if
     assign core_squash[core] = lockstep ? seq_commit_squash_i[0] : seq_commit_squash_i[core];
   end
 
-  // Register the commit records and parity inputs
+  // Register the commit records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       input_valid_q  <= '0;
-      input_parity_q <= '0;
+      input_system_q <= '0;
     end else begin
       for (int core = 0; core < NumCores; core++) begin
         input_valid_q[core] <= core_commit_i[core].valid && !core_squash[core];
+        input_system_q[core] <= core_commit_i[core].valid &&
+            (core_commit_i[core].trap || core_commit_i[core].insn[6:0] == OpcodeSystem);
       end
-      input_parity_q <= core_parity_error_i;
     end
   end
+
+  // Report trap and SYSTEM retirements before squash and stagger, for the trap window
+  assign commit_seq_system_retired_o = input_system_q;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_input
     always_ff @(posedge clk_i) begin
@@ -78,14 +87,14 @@ module srr_commit_if
   // Delay core 0 by the stagger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stagger_valid_q  <= '0;
-      stagger_parity_q <= '0;
+      stagger_valid_q <= '0;
+      leader_parity_q <= '0;
     end else begin
-      stagger_valid_q[0]  <= input_valid_q[Leader] && lockstep && !core_squash[Leader];
-      stagger_parity_q[0] <= input_parity_q[Leader];
+      stagger_valid_q[0] <= input_valid_q[Leader] && lockstep && !core_squash[Leader];
+      leader_parity_q[0] <= core_parity_error_i[Leader];
       for (int stage = 1; stage < StaggerCycles; stage++) begin
-        stagger_valid_q[stage]  <= stagger_valid_q[stage-1] && !core_squash[Leader];
-        stagger_parity_q[stage] <= stagger_parity_q[stage-1];
+        stagger_valid_q[stage] <= stagger_valid_q[stage-1] && !core_squash[Leader];
+        leader_parity_q[stage] <= leader_parity_q[stage-1];
       end
     end
   end
@@ -104,29 +113,50 @@ module srr_commit_if
   // Align records and mask them from the first squash cycle
   always_comb begin
     if (lockstep) begin
-      aligned[Leader]        = stagger_record_q[StaggerCycles-1];
-      aligned[Leader].valid  = stagger_valid_q[StaggerCycles-1];
-      aligned_parity[Leader] = stagger_parity_q[StaggerCycles-1];
+      aligned[Leader] = stagger_record_q[StaggerCycles-1];
+      aligned[Leader].valid = stagger_valid_q[StaggerCycles-1];
     end else begin
-      aligned[Leader]        = input_record_q[Leader];
-      aligned[Leader].valid  = input_valid_q[Leader];
-      aligned_parity[Leader] = input_parity_q[Leader];
+      aligned[Leader] = input_record_q[Leader];
+      aligned[Leader].valid = input_valid_q[Leader];
     end
-    aligned[Follower]        = input_record_q[Follower];
-    aligned[Follower].valid  = input_valid_q[Follower];
-    aligned_parity[Follower] = input_parity_q[Follower];
+    aligned[Follower] = input_record_q[Follower];
+    aligned[Follower].valid = input_valid_q[Follower];
     for (int core = 0; core < NumCores; core++) begin
-      aligned[core].valid  = aligned[core].valid && !core_squash[core];
-      aligned_parity[core] = aligned_parity[core] && !core_squash[core];
+      aligned[core].valid = aligned[core].valid && !core_squash[core];
+    end
+  end
+
+  // Take each parity input one cycle before its record is aligned, so that the registered error
+  // is flagged in the cycle the record reaches the aligned stream and no VP can include it
+  always_comb begin
+    if (lockstep) begin
+      leading_parity[Leader] = leader_parity_q[StaggerCycles-1];
+      leading_pc[Leader] = stagger_record_q[StaggerCycles-2].pc;
+    end else begin
+      leading_parity[Leader] = core_parity_error_i[Leader];
+      leading_pc[Leader] = core_commit_i[Leader].pc;
+    end
+    leading_parity[Follower] = core_parity_error_i[Follower];
+    leading_pc[Follower] = core_commit_i[Follower].pc;
+    for (int core = 0; core < NumCores; core++) begin
+      leading_parity[core] = leading_parity[core] && !core_squash[core];
     end
   end
 
   assign commit_aligned_o = aligned;
 
-  // Compare aligned records, valid bit included
+  // Compare the records that reach the aligned stream in the next cycle, valid bit included, so
+  // that the registered mismatch is flagged together with them and no VP can take them in
+  always_comb begin
+    leading[Leader] = stagger_record_q[StaggerCycles-2];
+    leading[Leader].valid = stagger_valid_q[StaggerCycles-2] && !core_squash[Leader];
+    leading[Follower] = core_commit_i[Follower];
+    leading[Follower].valid = core_commit_i[Follower].valid && !core_squash[Follower];
+  end
+
   assign commit_mismatch = lockstep && !core_squash[Leader] &&
-      ((aligned[Leader].valid != aligned[Follower].valid) ||
-       (aligned[Leader].valid && (aligned[Leader] != aligned[Follower])));
+      ((leading[Leader].valid != leading[Follower].valid) ||
+       (leading[Leader].valid && (leading[Leader] != leading[Follower])));
 
   // Check stores against the pending-store queues
   for (genvar core = 0; core < NumCores; core++) begin : g_pending
@@ -148,19 +178,22 @@ module srr_commit_if
     );
   end
 
-  // Gather errors per context
+  // Gather errors per context. A store that fails its check keeps the queue from reading empty, so
+  // that no VP validates that store in the cycle before its error is registered.
   always_comb begin
     if (lockstep) begin
       context_mismatch[0] = commit_mismatch;
-      context_parity[0] = |aligned_parity;
+      context_parity[0] = |leading_parity;
+      context_parity_pc[0] = leading_parity[Leader] ? leading_pc[Leader] : leading_pc[Follower];
       context_store_check[0] = |(pending_check_error | pending_overflow);
       context_store_addr[0]  = pending_check_error[Leader] ? aligned[Leader].store_addr :
           aligned[Follower].store_addr;
-      context_pc[0] = aligned[Follower].pc;
-      commit_seq_pending_empty_o[0] = &pending_empty;
+      context_pc[0] = leading[Follower].pc;
+      commit_seq_pending_empty_o[0] = &pending_empty && !(|pending_check_error);
       for (int context_index = 1; context_index < NumContexts; context_index++) begin
         context_mismatch[context_index]           = 1'b0;
         context_parity[context_index]             = 1'b0;
+        context_parity_pc[context_index]          = '0;
         context_store_check[context_index]        = 1'b0;
         context_store_addr[context_index]         = '0;
         context_pc[context_index]                 = '0;
@@ -169,11 +202,12 @@ module srr_commit_if
     end else begin
       for (int core = 0; core < NumCores; core++) begin
         context_mismatch[core]           = 1'b0;
-        context_parity[core]             = aligned_parity[core];
+        context_parity[core]             = leading_parity[core];
+        context_parity_pc[core]          = leading_pc[core];
         context_store_check[core]        = pending_check_error[core] || pending_overflow[core];
         context_store_addr[core]         = aligned[core].store_addr;
         context_pc[core]                 = aligned[core].pc;
-        commit_seq_pending_empty_o[core] = pending_empty[core];
+        commit_seq_pending_empty_o[core] = pending_empty[core] && !pending_check_error[core];
       end
     end
   end
@@ -194,7 +228,7 @@ module srr_commit_if
           error_q[context_index].addr  <= context_pc[context_index];
         end else if (context_parity[context_index]) begin
           error_q[context_index].cause <= ERR_PARITY;
-          error_q[context_index].addr  <= context_pc[context_index];
+          error_q[context_index].addr  <= context_parity_pc[context_index];
         end else if (context_store_check[context_index]) begin
           error_q[context_index].cause <= ERR_STORE_CHECK;
           error_q[context_index].addr  <= context_store_addr[context_index];

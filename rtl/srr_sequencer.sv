@@ -23,7 +23,9 @@ module srr_sequencer
     input  srr_error_t      [NumContexts-1:0] forward_seq_error_i,
     input  srr_error_t      [NumContexts-1:0] drain_seq_error_i,
     input  srr_error_t      [NumContexts-1:0] checkpoint_seq_error_i,
+    input  logic            [   NumCores-1:0] commit_seq_system_retired_i,
     input  logic            [   NumCores-1:0] core_halted_i,
+    input  logic            [   NumCores-1:0] core_restart_i,
     input  logic            [NumContexts-1:0] checkpoint_seq_restore_done_i,
     output logic            [NumContexts-1:0] seq_journal_validate_o,
     output logic            [NumContexts-1:0] seq_journal_discard_o,
@@ -51,7 +53,10 @@ module srr_sequencer
   // Error sources per context: commit, lockstep, then journal, forwarding, drain and checkpoint
   // of both context indices, so that lockstep takes reports raised on index 1 as well
   localparam int unsigned NumSources = 11;
+  localparam logic [1:0] ClassNone = 2'd0;
+  localparam logic [1:0] ClassRollback = 2'd2;
   localparam logic [1:0] ClassEscalate = 2'd3;
+  localparam int unsigned HaltLineDepth = StaggerCycles - 1;
 
   logic                                                 lockstep;
   logic             [  NumContexts-1:0]                 active;
@@ -66,7 +71,10 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 context_cores_halted;
   logic             [  NumContexts-1:0]                 context_device_load;
   logic             [  NumContexts-1:0]                 context_decode_busy;
+  logic             [  NumContexts-1:0]                 context_system_aligned;
+  logic             [  NumContexts-1:0]                 context_system_pending;
   srr_error_t       [  NumContexts-1:0][NumSources-1:0] context_reports;
+  logic             [StaggerCycles-1:0]                 system_line_q;
 
   // Error merge results
   logic             [  NumContexts-1:0]                 error_any;
@@ -83,22 +91,39 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 escalate_request;
   srr_error_cause_e [  NumContexts-1:0]                 escalate_cause;
   logic             [  NumContexts-1:0]                 rollback_start;
+  logic             [  NumContexts-1:0]                 aborting;
+  logic             [  NumContexts-1:0]                 abort_end;
   logic             [  NumContexts-1:0]                 vp;
   srr_vp_cause_e    [  NumContexts-1:0]                 vp_cause;
-  logic             [  NumContexts-1:0]                 journal_discard;
-  logic             [  NumContexts-1:0]                 checkpoint_discard;
-  logic             [  NumContexts-1:0]                 restore;
-  logic             [  NumContexts-1:0]                 boot;
-  logic             [  NumContexts-1:0]                 abort;
-  logic             [  NumContexts-1:0]                 halt;
-  logic             [  NumContexts-1:0]                 squash;
-  logic             [  NumContexts-1:0]                 commit_squash;
-  logic             [  NumContexts-1:0]                 releasing;
-  logic             [  NumContexts-1:0]                 hold_writes;
-  logic             [  NumContexts-1:0]                 device_go;
+  logic             [  NumContexts-1:0]                 checkpoint_discard_next;
+  logic             [  NumContexts-1:0]                 boot_next;
+  logic             [  NumContexts-1:0]                 abort_next;
+  logic             [  NumContexts-1:0]                 halt_next;
+  logic             [  NumContexts-1:0]                 squash_start;
+  logic             [  NumContexts-1:0]                 squash_next;
+  logic             [  NumContexts-1:0]                 hold_writes_next;
+  logic             [  NumContexts-1:0]                 device_go_next;
   logic             [  NumContexts-1:0]                 drained;
 
-  // Error log selection
+  // Registered core-side controls
+  logic             [     NumCores-1:0]                 checkpoint_discard_q;
+  logic                                                 boot_q;
+  logic             [     NumCores-1:0]                 abort_q;
+  logic             [     NumCores-1:0]                 halt_q;
+  logic             [HaltLineDepth-1:0]                 halt_line_q;
+  logic             [     NumCores-1:0]                 hold_writes_q;
+  logic             [     NumCores-1:0]                 device_go_q;
+  logic             [     NumCores-1:0]                 port_squash_q;
+  logic             [     NumCores-1:0]                 port_squash_d;
+  logic             [  NumContexts-1:0]                 forward_squash_q;
+  logic             [  NumContexts-1:0]                 forward_squash_d;
+
+  // Error log selection, with a rollback's report held until its abort ends
+  srr_error_t       [  NumContexts-1:0]                 deferred_q;
+  srr_error_t       [  NumContexts-1:0]                 current_report;
+  logic             [  NumContexts-1:0][           1:0] current_class;
+  srr_error_t       [  NumContexts-1:0]                 release_report;
+  logic             [  NumContexts-1:0][           1:0] release_class;
   srr_error_t       [  NumContexts-1:0]                 log_report;
   logic             [  NumContexts-1:0][           1:0] log_class;
   srr_error_t                                           log_selected;
@@ -108,7 +133,6 @@ module srr_sequencer
   srr_seq_events_t                                      events_q;
   srr_error_t                                           error_q;
   logic                                                 error_context_q;
-  logic             [StaggerCycles-1:0]                 lockstep_halt_q;
 
   assign lockstep = cfg_i.mode == MODE_LOCKSTEP;
   assign active   = lockstep ? NumContexts'(1) : '1;
@@ -129,6 +153,31 @@ module srr_sequencer
         end
       end
       context_decode_busy[ctx] = journal_seq_decode_busy_i[ctx] || forward_seq_decode_busy_i[ctx];
+    end
+  end
+
+  // Delay core 0's trap reports by the stagger, as the commit interface delays its records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      system_line_q <= '0;
+    end else begin
+      system_line_q <= {system_line_q[StaggerCycles-2:0], commit_seq_system_retired_i[0]};
+    end
+  end
+
+  // Split the reports into those lined up with the aligned records and those still ahead of them
+  always_comb begin
+    context_system_aligned = '0;
+    context_system_pending = '0;
+    if (lockstep) begin
+      context_system_aligned[0] = system_line_q[StaggerCycles-1]
+                                  || commit_seq_system_retired_i[NumCores-1];
+      context_system_pending[0] = commit_seq_system_retired_i[0]
+                                  || |system_line_q[StaggerCycles-2:0];
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
+        context_system_aligned[ctx] = commit_seq_system_retired_i[ctx];
+      end
     end
   end
 
@@ -169,44 +218,48 @@ module srr_sequencer
     );
 
     srr_sequencer_context u_context (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .active_i            (active[ctx]),
-        .cfg_interval_i      (cfg_i.interval),
-        .cfg_retry_limit_i   (cfg_i.retry_limit),
-        .command_i           (apb_seq_command_i),
-        .commit_i            (context_commit[ctx]),
-        .queue_ready_i       (context_queue_ready[ctx]),
-        .insert_idle_i       (journal_seq_insert_idle_i[ctx]),
-        .decode_busy_i       (context_decode_busy[ctx]),
-        .pending_empty_i     (commit_seq_pending_empty_i[ctx]),
-        .watermark_i         (journal_seq_watermark_i[ctx]),
-        .device_load_i       (context_device_load[ctx]),
-        .journal_empty_i     (journal_seq_empty_i[ctx]),
-        .drain_idle_i        (drain_seq_idle_i[ctx]),
-        .cores_halted_i      (context_cores_halted[ctx]),
-        .restore_done_i      (checkpoint_seq_restore_done_i[ctx]),
-        .error_i             (error_any[ctx]),
-        .rollback_error_i    (error_rollback[ctx]),
-        .escalate_i          (escalate_now),
-        .escalate_request_o  (escalate_request[ctx]),
-        .escalate_cause_o    (escalate_cause[ctx]),
-        .rollback_start_o    (rollback_start[ctx]),
-        .vp_o                (vp[ctx]),
-        .vp_cause_o          (vp_cause[ctx]),
-        .journal_discard_o   (journal_discard[ctx]),
-        .checkpoint_discard_o(checkpoint_discard[ctx]),
-        .restore_o           (restore[ctx]),
-        .boot_o              (boot[ctx]),
-        .abort_o             (abort[ctx]),
-        .halt_o              (halt[ctx]),
-        .squash_o            (squash[ctx]),
-        .commit_squash_o     (commit_squash[ctx]),
-        .releasing_o         (releasing[ctx]),
-        .hold_writes_o       (hold_writes[ctx]),
-        .device_go_o         (device_go[ctx]),
-        .state_o             (seq_apb_ctx_state_o[ctx]),
-        .drained_o           (drained[ctx])
+        .clk_i                    (clk_i),
+        .rst_ni                   (rst_ni),
+        .active_i                 (active[ctx]),
+        .cfg_interval_i           (cfg_i.interval),
+        .cfg_retry_limit_i        (cfg_i.retry_limit),
+        .command_i                (apb_seq_command_i),
+        .commit_i                 (context_commit[ctx]),
+        .system_aligned_i         (context_system_aligned[ctx]),
+        .system_pending_i         (context_system_pending[ctx]),
+        .queue_ready_i            (context_queue_ready[ctx]),
+        .insert_idle_i            (journal_seq_insert_idle_i[ctx]),
+        .decode_busy_i            (context_decode_busy[ctx]),
+        .pending_empty_i          (commit_seq_pending_empty_i[ctx]),
+        .watermark_i              (journal_seq_watermark_i[ctx]),
+        .device_load_i            (context_device_load[ctx]),
+        .journal_empty_i          (journal_seq_empty_i[ctx]),
+        .drain_idle_i             (drain_seq_idle_i[ctx]),
+        .cores_halted_i           (context_cores_halted[ctx]),
+        .restore_done_i           (checkpoint_seq_restore_done_i[ctx]),
+        .error_i                  (error_any[ctx]),
+        .rollback_error_i         (error_rollback[ctx]),
+        .escalate_i               (escalate_now),
+        .escalate_request_o       (escalate_request[ctx]),
+        .escalate_cause_o         (escalate_cause[ctx]),
+        .rollback_start_o         (rollback_start[ctx]),
+        .aborting_o               (aborting[ctx]),
+        .abort_end_o              (abort_end[ctx]),
+        .vp_o                     (vp[ctx]),
+        .vp_cause_o               (vp_cause[ctx]),
+        .journal_discard_o        (seq_journal_discard_o[ctx]),
+        .checkpoint_discard_next_o(checkpoint_discard_next[ctx]),
+        .restore_o                (seq_checkpoint_restore_o[ctx]),
+        .boot_next_o              (boot_next[ctx]),
+        .abort_next_o             (abort_next[ctx]),
+        .halt_next_o              (halt_next[ctx]),
+        .squash_start_o           (squash_start[ctx]),
+        .squash_next_o            (squash_next[ctx]),
+        .commit_squash_o          (seq_commit_squash_o[ctx]),
+        .hold_writes_next_o       (hold_writes_next[ctx]),
+        .device_go_next_o         (device_go_next[ctx]),
+        .state_o                  (seq_apb_ctx_state_o[ctx]),
+        .drained_o                (drained[ctx])
     );
   end
 
@@ -233,65 +286,135 @@ module srr_sequencer
     end
   end
 
-  // Epoch events toward the journal and the checkpoint files
+  // Keep validate and the checkpoint flip combinational, because the VP is decided in its cycle
   assign seq_journal_validate_o = vp;
-  assign seq_journal_discard_o = journal_discard;
-  assign seq_checkpoint_restore_o = restore;
-  assign seq_checkpoint_boot_o = |boot;
 
   always_comb begin
     for (int unsigned file = 0; file < NumCores; file++) begin
       seq_checkpoint_vp_o[file] = lockstep ? vp[0] : vp[file];
-      seq_checkpoint_discard_o[file] = lockstep ? checkpoint_discard[0] : checkpoint_discard[file];
     end
   end
 
-  // Core 1 sees halt two cycles late in lockstep, so both cores stop after the same instruction
+  // Register every other control toward the files, ports and cores
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lockstep_halt_q <= '1;
+      checkpoint_discard_q <= '0;
+      boot_q <= 1'b0;
+      abort_q <= '0;
+      halt_q <= '1;
+      halt_line_q <= '1;
+      hold_writes_q <= '0;
+      device_go_q <= '0;
     end else begin
-      lockstep_halt_q <= {lockstep_halt_q[StaggerCycles-2:0], halt[0]};
+      boot_q <= |boot_next;
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        automatic logic owner = lockstep ? 1'b0 : 1'(core);
+        checkpoint_discard_q[core] <= checkpoint_discard_next[owner];
+        abort_q[core] <= abort_next[owner];
+        hold_writes_q[core] <= hold_writes_next[owner];
+        device_go_q[core] <= device_go_next[owner];
+      end
+
+      // Core 1 sees halt two cycles late in lockstep, so both cores stop after the same instruction
+      halt_q[0] <= halt_next[0];
+      halt_line_q[0] <= halt_q[0];
+      for (int unsigned stage = 1; stage < HaltLineDepth; stage++) begin
+        halt_line_q[stage] <= halt_line_q[stage-1];
+      end
+      for (int unsigned core = 1; core < NumCores; core++) begin
+        halt_q[core] <= lockstep ? halt_line_q[HaltLineDepth-1] : halt_next[core];
+      end
     end
   end
 
-  // Core-side controls
+  // End the squash of a port and of forwarding with the restart of that core
   always_comb begin
     for (int unsigned core = 0; core < NumCores; core++) begin
       automatic logic owner = lockstep ? 1'b0 : 1'(core);
-      seq_core_abort_o[core] = abort[owner];
-      seq_core_halt_o[core] = (lockstep && core != 0) ? lockstep_halt_q[StaggerCycles-1]
-                                                      : halt[owner];
-      seq_port_hold_writes_o[core] = hold_writes[owner];
-      seq_port_device_go_o[core] = device_go[owner];
-
-      // A port leaves squash when its own core restarts, which drops its halted flag
-      seq_port_squash_o[core] = squash[owner] && (!releasing[owner] || core_halted_i[core]);
+      port_squash_d[core] = port_squash_q[core] && squash_next[owner] && !core_restart_i[core];
+      port_squash_d[core] |= squash_start[owner];
     end
     for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
-      seq_forward_squash_o[ctx] = squash[ctx] && (!releasing[ctx] || core_halted_i[ctx]);
-      seq_commit_squash_o[ctx]  = commit_squash[ctx];
+      forward_squash_d[ctx] = forward_squash_q[ctx] && squash_next[ctx] && !core_restart_i[ctx];
+      forward_squash_d[ctx] |= squash_start[ctx];
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_squash_q <= '0;
+      forward_squash_q <= '0;
+    end else begin
+      port_squash_q <= port_squash_d;
+      forward_squash_q <= forward_squash_d;
+    end
+  end
+
+  assign seq_checkpoint_discard_o = checkpoint_discard_q;
+  assign seq_checkpoint_boot_o = boot_q;
+  assign seq_core_abort_o = abort_q;
+  assign seq_core_halt_o = halt_q;
+  assign seq_port_hold_writes_o = hold_writes_q;
+  assign seq_port_device_go_o = device_go_q;
+  assign seq_port_squash_o = port_squash_q;
+  assign seq_forward_squash_o = forward_squash_q;
   assign seq_drain_stop_o = escalated_q;
   assign seq_reset_request_o = escalated_q;
   assign seq_apb_escalated_o = escalated_q;
   assign seq_apb_drained_o = drained_q;
 
+  // Hold a rollback's report until its abort ends, since a trap or SYSTEM record retired before
+  // the cores halt turns the rollback into an escalation that must be logged as such
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
+      current_report[ctx] = error_selected[ctx];
+      current_class[ctx]  = error_selected_class[ctx];
+      if (escalate_request[ctx] && !aborting[ctx]) begin
+        current_report[ctx].cause = escalate_cause[ctx];
+        current_class[ctx] = ClassEscalate;
+      end
+      if (rollback_start[ctx]) begin
+        current_class[ctx] = ClassNone;
+      end
+
+      release_report[ctx] = deferred_q[ctx].valid ? deferred_q[ctx] : error_selected[ctx];
+      release_class[ctx]  = (deferred_q[ctx].valid && abort_end[ctx]) ? ClassRollback : ClassNone;
+      if (escalate_request[ctx] && aborting[ctx]) begin
+        release_report[ctx].valid = 1'b1;
+        release_report[ctx].cause = escalate_cause[ctx];
+        release_class[ctx] = ClassEscalate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_q <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
+        if (rollback_start[ctx]) begin
+          deferred_q[ctx] <= error_selected[ctx];
+        end else if (abort_end[ctx]) begin
+          deferred_q[ctx] <= '0;
+        end
+      end
+    end
+  end
+
   // Pick the error to log: escalation first, then rollback, then the rest; context 0 on a tie
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
-      log_report[ctx] = error_selected[ctx];
-      log_class[ctx]  = error_selected_class[ctx];
-      if (escalate_request[ctx]) begin
-        log_report[ctx].cause = escalate_cause[ctx];
-        log_class[ctx] = ClassEscalate;
+      if (release_class[ctx] != ClassNone && release_class[ctx] >= current_class[ctx]) begin
+        log_report[ctx] = release_report[ctx];
+        log_class[ctx]  = release_class[ctx];
+      end else begin
+        log_report[ctx] = current_report[ctx];
+        log_class[ctx]  = current_class[ctx];
       end
     end
     log_context = log_class[1] > log_class[0];
     log_selected = log_report[log_context];
-    log_selected.valid = |error_any;
+    log_selected.valid = log_class[log_context] != ClassNone;
   end
 
   // Counter events

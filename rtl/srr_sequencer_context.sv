@@ -10,6 +10,8 @@ module srr_sequencer_context
     input  logic             [   RetryWidth-1:0] cfg_retry_limit_i,
     input  srr_command_t                         command_i,
     input  srr_commit_t                          commit_i,
+    input  logic                                 system_aligned_i,
+    input  logic                                 system_pending_i,
     input  logic                                 queue_ready_i,
     input  logic                                 insert_idle_i,
     input  logic                                 decode_busy_i,
@@ -26,19 +28,21 @@ module srr_sequencer_context
     output logic                                 escalate_request_o,
     output srr_error_cause_e                     escalate_cause_o,
     output logic                                 rollback_start_o,
+    output logic                                 aborting_o,
+    output logic                                 abort_end_o,
     output logic                                 vp_o,
     output srr_vp_cause_e                        vp_cause_o,
     output logic                                 journal_discard_o,
-    output logic                                 checkpoint_discard_o,
+    output logic                                 checkpoint_discard_next_o,
     output logic                                 restore_o,
-    output logic                                 boot_o,
-    output logic                                 abort_o,
-    output logic                                 halt_o,
-    output logic                                 squash_o,
+    output logic                                 boot_next_o,
+    output logic                                 abort_next_o,
+    output logic                                 halt_next_o,
+    output logic                                 squash_start_o,
+    output logic                                 squash_next_o,
     output logic                                 commit_squash_o,
-    output logic                                 releasing_o,
-    output logic                                 hold_writes_o,
-    output logic                                 device_go_o,
+    output logic                                 hold_writes_next_o,
+    output logic                                 device_go_next_o,
     output srr_ctx_state_e                       state_o,
     output logic                                 drained_o
 );
@@ -73,48 +77,52 @@ module srr_sequencer_context
     S_ESCALATED
   } state_e;
 
-  state_e                  state_q;
-  state_e                  state_d;
-  logic   [CountWidth-1:0] count_q;
-  logic   [CountWidth-1:0] count_d;
-  logic   [CountWidth-1:0] count_next;
-  logic   [DeferWidth-1:0] defer_count_q;
-  logic   [QuietWidth-1:0] quiet_count_q;
-  logic   [RetryWidth-1:0] retry_count_q;
-  logic   [  AgeWidth-1:0] restore_age_q;
-  logic                    system_window_q;
-  logic                    force_pending_q;
-  logic                    drain_pending_q;
-  logic                    device_done_q;
-  logic                    abort_wait_q;
-  logic                    journal_discard_q;
-  logic                    checkpoint_discard_q;
-  logic                    restore_q;
-  logic                    boot_q;
-  logic                    hold_q;
-  logic                    device_go_q;
-  logic                    squash_q;
+  state_e                          state_q;
+  state_e                          state_d;
+  srr_ctx_state_e                  state_out_q;
+  srr_ctx_state_e                  state_out_d;
+  logic           [CountWidth-1:0] count_q;
+  logic           [CountWidth-1:0] count_d;
+  logic           [CountWidth-1:0] count_next;
+  logic           [DeferWidth-1:0] defer_count_q;
+  logic           [QuietWidth-1:0] quiet_count_q;
+  logic           [RetryWidth-1:0] retry_count_q;
+  logic           [  AgeWidth-1:0] restore_age_q;
+  logic           [  AgeWidth-1:0] restore_age_d;
+  logic                            system_epoch_q;
+  logic                            force_pending_q;
+  logic                            drain_pending_q;
+  logic                            drain_pending_d;
+  logic                            device_done_q;
+  logic                            abort_wait_q;
+  logic                            journal_discard_q;
+  logic                            restore_q;
+  logic                            squash_q;
+  logic                            squash_d;
+  logic                            commit_squash_q;
+  logic                            commit_release_d;
 
-  logic                    live;
-  logic                    trap_now;
-  logic                    interval_hit;
-  logic                    device_trigger;
-  logic                    quiet;
-  logic                    drain_trigger;
-  logic                    system_trigger;
-  logic                    trigger;
-  logic                    conditions;
-  logic                    exact_vp;
-  logic                    rollback_error;
-  logic                    window_hit;
-  logic                    retry_hit;
-  logic                    restart_restore;
-  logic                    start_abort;
-  logic                    commit_release;
-  logic                    restore_d;
-  logic                    boot_d;
-  logic                    journal_discard_d;
-  logic                    checkpoint_discard_d;
+  logic                            live;
+  logic                            trap_now;
+  logic                            interval_hit;
+  logic                            device_trigger;
+  logic                            quiet;
+  logic                            drain_trigger;
+  logic                            system_trigger;
+  logic                            trigger;
+  logic                            conditions;
+  logic                            exact_vp;
+  logic                            rollback_error;
+  logic                            system_window;
+  logic                            window_hit;
+  logic                            window_late;
+  logic                            retry_hit;
+  logic                            restart_restore;
+  logic                            start_abort;
+  logic                            restore_d;
+  logic                            boot_d;
+  logic                            journal_discard_d;
+  logic                            checkpoint_discard_d;
 
   assign live = state_q == S_RUNNING || state_q == S_HALTING;
   assign trap_now = commit_i.valid && (commit_i.trap || commit_i.insn[6:0] == OpcodeSystem);
@@ -127,7 +135,7 @@ module srr_sequencer_context
   assign device_trigger = device_load_i && !device_done_q;
   assign quiet = state_q == S_HALTING && quiet_count_q == QuietWidth'(QuietCycles);
   assign drain_trigger = quiet && drain_pending_q;
-  assign system_trigger = system_window_q || trap_now || (quiet && !drain_pending_q);
+  assign system_trigger = system_epoch_q || trap_now || (quiet && !drain_pending_q);
   assign trigger = force_pending_q || drain_trigger || system_trigger || device_trigger
                    || watermark_i || interval_hit;
 
@@ -153,12 +161,17 @@ module srr_sequencer_context
     end
   end
 
+  // Count the trap and SYSTEM reports taken before squash and stagger, because records retired
+  // after the error and records still in the stagger line belong to the open epoch as well
+  assign system_window = system_epoch_q || system_aligned_i || system_pending_i;
+
   // Classify a rollback error by state, retry count and the trap window
   assign rollback_error = rollback_error_i && (live || state_q == S_RESTORING);
-  assign window_hit = live && (system_window_q || trap_now);
+  assign window_hit = (live || state_q == S_RESTORING) && system_window;
+  assign window_late = state_q == S_ABORTING && system_window;
   assign retry_hit = retry_count_q >= cfg_retry_limit_i;
-  assign escalate_request_o = rollback_error && (window_hit || retry_hit);
-  assign escalate_cause_o = window_hit ? ERR_SYSTEM_WINDOW : ERR_RETRY_LIMIT;
+  assign escalate_request_o = (rollback_error && (window_hit || retry_hit)) || window_late;
+  assign escalate_cause_o = (window_hit || window_late) ? ERR_SYSTEM_WINDOW : ERR_RETRY_LIMIT;
 
   // Restart a restore in place while every core still waits for its restart
   assign restart_restore = state_q == S_RESTORING && rollback_error && !escalate_request_o
@@ -261,65 +274,68 @@ module srr_sequencer_context
       state_q <= S_HALTED;
       count_q <= '0;
       journal_discard_q <= 1'b0;
-      checkpoint_discard_q <= 1'b0;
       restore_q <= 1'b0;
-      boot_q <= 1'b0;
       abort_wait_q <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
       journal_discard_q <= journal_discard_d;
-      checkpoint_discard_q <= checkpoint_discard_d;
       restore_q <= restore_d;
-      boot_q <= boot_d;
       abort_wait_q <= state_q == S_ABORTING && state_d == S_ABORTING;
     end
   end
 
-  // Pending software triggers and the trap window
+  // Pending software triggers
+  always_comb begin
+    drain_pending_d = drain_pending_q;
+    if (command_i.drain_request && active_i) begin
+      drain_pending_d = 1'b1;
+    end else if (command_i.resume) begin
+      drain_pending_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_pending_q <= 1'b0;
       drain_pending_q <= 1'b0;
-      system_window_q <= 1'b0;
     end else begin
       if (command_i.force_vp && active_i) begin
         force_pending_q <= 1'b1;
       end else if (vp_o) begin
         force_pending_q <= 1'b0;
       end
-
-      if (command_i.drain_request && active_i) begin
-        drain_pending_q <= 1'b1;
-      end else if (command_i.resume) begin
-        drain_pending_q <= 1'b0;
-      end
-
-      if (!live || vp_o || state_d != state_q && state_d != S_HALTING) begin
-        system_window_q <= 1'b0;
-      end else if (trap_now) begin
-        system_window_q <= 1'b1;
-      end
+      drain_pending_q <= drain_pending_d;
     end
   end
 
-  // Deferral hold of new writes after a trigger has waited too long
+  // Track trap and SYSTEM records of the open epoch. The record of the VP cycle belongs to the
+  // closing epoch, so the VP clears the flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      system_epoch_q <= 1'b0;
+    end else if (vp_o || restore_d || !(live || state_q == S_RESTORING)) begin
+      system_epoch_q <= 1'b0;
+    end else if (system_aligned_i) begin
+      system_epoch_q <= 1'b1;
+    end
+  end
+
+  // Deferral count of a trigger held off by the conditions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       defer_count_q <= '0;
-      hold_q <= 1'b0;
-    end else begin
-      if (state_q == S_RUNNING && trigger && !vp_o) begin
-        if (defer_count_q != DeferWidth'(DeferralCycles)) begin
-          defer_count_q <= defer_count_q + 1'b1;
-        end
-      end else begin
-        defer_count_q <= '0;
+    end else if (state_q == S_RUNNING && trigger && !vp_o) begin
+      if (defer_count_q != DeferWidth'(DeferralCycles)) begin
+        defer_count_q <= defer_count_q + 1'b1;
       end
-      hold_q <= state_q == S_RUNNING && state_d == S_RUNNING && trigger && !vp_o
-                && defer_count_q >= DeferWidth'(DeferralCycles - 1);
+    end else begin
+      defer_count_q <= '0;
     end
   end
+
+  assign hold_writes_next_o = state_q == S_RUNNING && state_d == S_RUNNING && trigger && !vp_o
+                              && defer_count_q >= DeferWidth'(DeferralCycles - 1);
 
   // Halted cores and the empty commit line
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,6 +351,15 @@ module srr_sequencer_context
   end
 
   // Retries of one epoch, and the age of the current restore
+  always_comb begin
+    restore_age_d = restore_age_q;
+    if (restore_d) begin
+      restore_age_d = '0;
+    end else if (state_q == S_RESTORING && restore_age_q != '1) begin
+      restore_age_d = restore_age_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_count_q <= '0;
@@ -345,12 +370,7 @@ module srr_sequencer_context
       end else if ((start_abort || restart_restore) && !escalate_i && retry_count_q != '1) begin
         retry_count_q <= retry_count_q + 1'b1;
       end
-
-      if (restore_d) begin
-        restore_age_q <= '0;
-      end else if (state_q == S_RESTORING && restore_age_q != '1) begin
-        restore_age_q <= restore_age_q + 1'b1;
-      end
+      restore_age_q <= restore_age_d;
     end
   end
 
@@ -358,56 +378,67 @@ module srr_sequencer_context
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       device_done_q <= 1'b0;
-      device_go_q   <= 1'b0;
-    end else begin
-      if (!device_load_i || state_d != state_q && state_d != S_HALTING) begin
-        device_done_q <= 1'b0;
-      end else if (vp_o) begin
-        device_done_q <= 1'b1;
-      end
-      device_go_q <= (state_d == S_RUNNING || state_d == S_HALTING) && state_q == state_d
-                     && device_load_i && device_done_q && journal_empty_i && drain_idle_i;
+    end else if (!device_load_i || state_d != state_q && state_d != S_HALTING) begin
+      device_done_q <= 1'b0;
+    end else if (vp_o) begin
+      device_done_q <= 1'b1;
     end
   end
 
+  assign device_go_next_o = (state_d == S_RUNNING || state_d == S_HALTING) && state_q == state_d
+                            && device_load_i && device_done_q && journal_empty_i && drain_idle_i;
+
   // Squash from the registered error until the restart
+  assign squash_start_o = state_d == S_ABORTING || state_d == S_ESCALATED;
+  assign squash_d = squash_start_o || (squash_q && state_d == S_RESTORING);
+  assign commit_release_d = state_d == S_RESTORING && restore_age_d >= AgeWidth'(CommitReleaseAge);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       squash_q <= 1'b0;
+      commit_squash_q <= 1'b0;
     end else begin
-      squash_q <= state_d == S_ABORTING || state_d == S_ESCALATED
-                  || (squash_q && state_d == S_RESTORING);
+      squash_q <= squash_d;
+      commit_squash_q <= squash_d && !commit_release_d;
+    end
+  end
+
+  // Context state as software sees it, registered from the next state
+  always_comb begin
+    unique case (state_d)
+      S_HALTED: state_out_d = CTX_HALTED;
+      S_RESTORING: state_out_d = CTX_RESTORING;
+      S_RUNNING: state_out_d = CTX_RUNNING;
+      S_HALTING: state_out_d = drain_pending_d ? CTX_DRAINING : CTX_RUNNING;
+      S_ABORTING: state_out_d = CTX_ABORTING;
+      S_DRAIN_WAIT: state_out_d = CTX_DRAINING;
+      S_DRAINED: state_out_d = CTX_DRAINED;
+      default: state_out_d = CTX_ESCALATED;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_out_q <= CTX_HALTED;
+    end else begin
+      state_out_q <= state_out_d;
     end
   end
 
   // Outputs
+  assign aborting_o = state_q == S_ABORTING;
+  assign abort_end_o = state_q == S_ABORTING && state_d != S_ABORTING;
   assign journal_discard_o = journal_discard_q;
-  assign checkpoint_discard_o = checkpoint_discard_q;
+  assign checkpoint_discard_next_o = checkpoint_discard_d;
   assign restore_o = restore_q;
-  assign boot_o = boot_q;
-  assign abort_o = state_q == S_ABORTING || state_q == S_ESCALATED;
-  assign halt_o = state_q == S_HALTED || state_q == S_HALTING || state_q == S_DRAIN_WAIT
-                  || state_q == S_DRAINED || state_q == S_ESCALATED;
-  assign squash_o = squash_q;
-  assign commit_release = state_q == S_RESTORING && restore_age_q >= AgeWidth'(CommitReleaseAge);
-  assign commit_squash_o = squash_q && !commit_release;
-  assign releasing_o = state_q == S_RESTORING;
-  assign hold_writes_o = hold_q;
-  assign device_go_o = device_go_q;
+  assign boot_next_o = boot_d;
+  assign abort_next_o = state_d == S_ABORTING || state_d == S_ESCALATED;
+  assign halt_next_o = state_d == S_HALTED || state_d == S_HALTING || state_d == S_DRAIN_WAIT
+                       || state_d == S_DRAINED || state_d == S_ESCALATED;
+  assign squash_next_o = squash_d;
+  assign commit_squash_o = commit_squash_q;
+  assign state_o = state_out_q;
   assign drained_o = state_q == S_DRAINED;
-
-  always_comb begin
-    unique case (state_q)
-      S_HALTED: state_o = CTX_HALTED;
-      S_RESTORING: state_o = CTX_RESTORING;
-      S_RUNNING: state_o = CTX_RUNNING;
-      S_HALTING: state_o = drain_pending_q ? CTX_DRAINING : CTX_RUNNING;
-      S_ABORTING: state_o = CTX_ABORTING;
-      S_DRAIN_WAIT: state_o = CTX_DRAINING;
-      S_DRAINED: state_o = CTX_DRAINED;
-      default: state_o = CTX_ESCALATED;
-    endcase
-  end
 
   // Commit fields the sequencer does not look at
   logic unused_commit;

@@ -59,6 +59,7 @@ module srr_top
   srr_commit_t       [      NumCores-1:0]      commit_aligned;
   logic              [   NumContexts-1:0]      commit_seq_pending_empty;
   srr_error_t        [   NumContexts-1:0]      commit_seq_error;
+  logic              [      NumCores-1:0]      commit_seq_system_retired;
   srr_error_t                                  lockstep_seq_error;
 
   // Journal
@@ -114,6 +115,7 @@ module srr_top
   // Checkpoint
   srr_restore_beat_t [      NumCores-1:0]      checkpoint_core_beat;
   logic              [   NumContexts-1:0]      checkpoint_seq_restore_done;
+  logic              [      NumCores-1:0]      checkpoint_core_restart;
   srr_error_t        [   NumContexts-1:0]      checkpoint_seq_error;
 
   // Sequencer
@@ -194,17 +196,18 @@ module srr_top
 
   // Commit interface and lockstep commit compare
   srr_commit_if u_commit_if (
-      .clk_i                     (clk_i),
-      .rst_ni                    (rst_n),
-      .cfg_mode_i                (cfg.mode),
-      .core_commit_i             (core_commit_i),
-      .core_parity_error_i       (core_parity_error_i),
-      .store_valid_i             (commit_store_valid),
-      .store_i                   (commit_store),
-      .seq_commit_squash_i       (seq_commit_squash),
-      .commit_aligned_o          (commit_aligned),
-      .commit_seq_pending_empty_o(commit_seq_pending_empty),
-      .commit_seq_error_o        (commit_seq_error)
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .cfg_mode_i                 (cfg.mode),
+      .core_commit_i              (core_commit_i),
+      .core_parity_error_i        (core_parity_error_i),
+      .store_valid_i              (commit_store_valid),
+      .store_i                    (commit_store),
+      .seq_commit_squash_i        (seq_commit_squash),
+      .commit_aligned_o           (commit_aligned),
+      .commit_seq_pending_empty_o (commit_seq_pending_empty),
+      .commit_seq_error_o         (commit_seq_error),
+      .commit_seq_system_retired_o(commit_seq_system_retired)
   );
 
   // Store journal
@@ -370,7 +373,9 @@ module srr_top
       .forward_seq_error_i          (forward_seq_error),
       .drain_seq_error_i            (drain_seq_error),
       .checkpoint_seq_error_i       (checkpoint_seq_error),
+      .commit_seq_system_retired_i  (commit_seq_system_retired),
       .core_halted_i                (core_halted_i),
+      .core_restart_i               (checkpoint_core_restart),
       .checkpoint_seq_restore_done_i(checkpoint_seq_restore_done),
       .seq_journal_validate_o       (seq_journal_validate),
       .seq_journal_discard_o        (seq_journal_discard),
@@ -416,6 +421,7 @@ module srr_top
 
   // Restore ports
   for (genvar core = 0; core < NumCores; core++) begin : g_restore
+    assign checkpoint_core_restart[core] = checkpoint_core_beat[core].restart;
     assign core_restore_o[core] = '{
             abort: seq_core_abort[core],
             halt: seq_core_halt[core],

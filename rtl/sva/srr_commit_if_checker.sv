@@ -11,7 +11,8 @@ module srr_commit_if_checker
     input srr_commit_t [   NumCores-1:0] commit_aligned_o,
     input srr_error_t  [NumContexts-1:0] commit_seq_error_o,
     input logic        [   NumCores-1:0] core_squash,
-    input logic        [   NumCores-1:0] pending_overflow
+    input logic        [   NumCores-1:0] pending_overflow,
+    input logic        [   NumCores-1:0] commit_seq_system_retired_o
 );
 
   localparam int unsigned LeaderDelay = 1 + StaggerCycles;
@@ -46,6 +47,27 @@ module srr_commit_if_checker
     assert_squash_masks_record :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         core_squash[core] |-> !commit_aligned_o[core].valid);
+  end
+
+  // Cycles after reset, so that a past sample never falls inside the reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Trap and SYSTEM reports follow the raw records one cycle later, squash or not
+  for (genvar core = 0; core < NumCores; core++) begin : g_system
+    assert_system_report :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_of_reset_q |-> commit_seq_system_retired_o[core] == $past(
+        core_commit_i[core].valid
+        && (core_commit_i[core].trap || core_commit_i[core].insn[6:0] == 7'b1110011)
+    ));
   end
 
   // Alignment delays exact

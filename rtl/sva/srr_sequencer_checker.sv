@@ -5,30 +5,49 @@ module srr_sequencer_checker
 #(
     parameter int unsigned RecoveryBound = 48
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   escalated_i,
-    input logic [NumContexts-1:0] vp_i,
-    input logic [NumContexts-1:0] error_i,
-    input logic [NumContexts-1:0] rollback_error_i,
-    input logic [NumContexts-1:0] queue_ready_i,
-    input logic [NumContexts-1:0] insert_idle_i,
-    input logic [NumContexts-1:0] decode_busy_i,
-    input logic [NumContexts-1:0] pending_empty_i,
-    input logic [NumContexts-1:0] discard_i,
-    input logic [NumContexts-1:0] abort_i,
-    input logic [NumContexts-1:0] squash_i,
-    input logic [NumContexts-1:0] restore_i,
-    input logic [NumContexts-1:0] restore_done_i,
-    input logic [NumContexts-1:0] cores_halted_i,
-    input logic [NumContexts-1:0] rollback_start_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input srr_mode_e                   mode_i,
+    input logic                        escalated_i,
+    input logic      [NumContexts-1:0] vp_i,
+    input logic      [NumContexts-1:0] error_i,
+    input logic      [NumContexts-1:0] rollback_error_i,
+    input logic      [NumContexts-1:0] queue_ready_i,
+    input logic      [NumContexts-1:0] insert_idle_i,
+    input logic      [NumContexts-1:0] decode_busy_i,
+    input logic      [NumContexts-1:0] pending_empty_i,
+    input logic      [NumContexts-1:0] discard_i,
+    input logic      [NumContexts-1:0] abort_i,
+    input logic      [NumContexts-1:0] squash_i,
+    input logic      [NumContexts-1:0] restore_i,
+    input logic      [NumContexts-1:0] restore_done_i,
+    input logic      [NumContexts-1:0] cores_halted_i,
+    input logic      [NumContexts-1:0] rollback_start_i,
+    input logic      [NumContexts-1:0] aborting_i,
+    input logic      [   NumCores-1:0] system_retired_i,
+    input logic      [   NumCores-1:0] core_restart_i,
+    input logic      [   NumCores-1:0] core_abort_i,
+    input logic      [   NumCores-1:0] port_squash_i,
+    input logic      [NumContexts-1:0] forward_squash_i
 );
 
   localparam int unsigned AgeWidth = $clog2(RecoveryBound + 2);
 
+  logic                                 lockstep;
+  logic [NumContexts-1:0]               context_system;
   logic [NumContexts-1:0]               restore_open_q;
   logic [NumContexts-1:0]               recovering_q;
   logic [NumContexts-1:0][AgeWidth-1:0] recovery_age_q;
+
+  assign lockstep = mode_i == MODE_LOCKSTEP;
+
+  // Trap and SYSTEM reports of the cores of each context in this cycle
+  always_comb begin
+    context_system = '0;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      context_system[lockstep?0 : core] |= system_retired_i[core];
+    end
+  end
 
   // Track restores in flight and the age of the latest error of a recovery
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,6 +127,45 @@ module srr_sequencer_checker
     recovery_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       recovering_q[ctx] |-> recovery_age_q[ctx] <= AgeWidth'(RecoveryBound));
+
+    // A trap or SYSTEM record retired before the abort is acknowledged escalates
+    system_before_halt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aborting_i[ctx] && context_system[ctx] |=> escalated_i);
+
+    // Forwarding of a context leaves squash with the restart of the context's first core
+    forward_squash_until_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward_squash_i[ctx] && !core_restart_i[ctx] |=> forward_squash_i[ctx]);
+
+    forward_squash_ends_at_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_restart_i[ctx] |=> !forward_squash_i[ctx] || core_abort_i[ctx]);
+  end
+
+  // A rollback never starts with a trap or SYSTEM record still ahead in the stagger line
+  rollback_not_after_lockstep_system :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lockstep && rollback_start_i[0] |-> !system_retired_i[0] && !$past(
+      system_retired_i[0]
+  ) && !$past(
+      system_retired_i[0], 2
+  ) && !system_retired_i[1]);
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_core
+    // A rollback never starts in the cycle of a trap or SYSTEM record of the context
+    rollback_not_with_system :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lockstep && rollback_start_i[core] |-> !system_retired_i[core]);
+
+    // A port stays squashed until its own core restarts, and leaves squash with that restart
+    port_squash_until_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_squash_i[core] && !core_restart_i[core] |=> port_squash_i[core]);
+
+    port_squash_ends_at_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_restart_i[core] |=> !port_squash_i[core] || core_abort_i[core]);
   end
 
 endmodule

@@ -67,6 +67,7 @@ module srr_sequencer_tb;
   srr_error_t      [   NumContexts-1:0] drain_error;
   srr_error_t      [   NumContexts-1:0] checkpoint_error;
   logic            [      NumCores-1:0] core_halted;
+  logic            [      NumCores-1:0] system_retired;
   logic            [   NumContexts-1:0] restore_done;
   logic            [   NumContexts-1:0] validate;
   logic            [   NumContexts-1:0] discard;
@@ -94,6 +95,7 @@ module srr_sequencer_tb;
   logic                                 reset_request;
 
   // Stimulus
+  logic            [      NumCores-1:0] core_restart;
   logic            [      NumCores-1:0] commit_enable;
   logic            [      NumCores-1:0] commit_trap;
   int unsigned                          passed;
@@ -143,7 +145,9 @@ module srr_sequencer_tb;
       .forward_seq_error_i          (forward_error),
       .drain_seq_error_i            (drain_error),
       .checkpoint_seq_error_i       (checkpoint_error),
+      .commit_seq_system_retired_i  (system_retired),
       .core_halted_i                (core_halted),
+      .core_restart_i               (core_restart),
       .checkpoint_seq_restore_done_i(restore_done),
       .seq_journal_validate_o       (validate),
       .seq_journal_discard_o        (discard),
@@ -169,7 +173,6 @@ module srr_sequencer_tb;
   );
 
   // Core models: halt at the next boundary, acknowledge abort after two cycles, run on restart
-  logic [NumCores-1:0] core_restart;
   logic [NumCores-1:0][1:0] abort_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,13 +198,38 @@ module srr_sequencer_tb;
     end
   end
 
-  // Commit streams from running cores
+  // Commit streams from running cores. The stimulus is the record at the commit interface's input
+  // register; in lockstep core 0's aligned record follows it through the two-cycle stagger line.
+  logic [NumCores-1:0] raw_valid;
+  logic [StaggerCycles-1:0] line_valid_q;
+  logic [StaggerCycles-1:0] line_trap_q;
+
   always_comb begin
     for (int core = 0; core < NumCores; core++) begin
-      automatic int ctx = (cfg.mode == MODE_LOCKSTEP) ? 0 : core;
+      raw_valid[core] = commit_enable[core] && !core_halted[core];
+      system_retired[core] = raw_valid[core] && commit_trap[core];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= '0;
+      line_trap_q  <= '0;
+    end else begin
+      line_valid_q <= {line_valid_q[StaggerCycles-2:0], raw_valid[0] && !commit_squash[0]};
+      line_trap_q  <= {line_trap_q[StaggerCycles-2:0], commit_trap[0]};
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      automatic int   ctx = (cfg.mode == MODE_LOCKSTEP) ? 0 : core;
+      automatic logic delayed = cfg.mode == MODE_LOCKSTEP && core == 0;
       commit_aligned[core] = '0;
-      commit_aligned[core].valid = commit_enable[core] && !core_halted[core] && !commit_squash[ctx];
-      commit_aligned[core].insn = commit_trap[core] ? 32'h0000_0073 : 32'h0000_0013;
+      commit_aligned[core].valid = (delayed ? line_valid_q[StaggerCycles-1] : raw_valid[core])
+                                   && !commit_squash[ctx];
+      commit_aligned[core].insn = (delayed ? line_trap_q[StaggerCycles-1] : commit_trap[core])
+                                  ? 32'h0000_0073 : 32'h0000_0013;
     end
   end
 
@@ -244,6 +272,8 @@ module srr_sequencer_tb;
   // Monitors
   int vp_total[NumContexts];
   int discard_total[NumContexts];
+  int aligned_total[NumContexts];
+  int escalated_cycle;
   int last_error_cycle[NumContexts];
   int last_done_cycle[NumContexts];
   int cycle;
@@ -257,12 +287,18 @@ module srr_sequencer_tb;
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         vp_total[ctx] <= 0;
         discard_total[ctx] <= 0;
+        aligned_total[ctx] <= 0;
         last_done_cycle[ctx] <= 0;
       end
+      escalated_cycle <= 0;
     end else begin
+      if (escalated && escalated_cycle == 0) escalated_cycle <= cycle;
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         if (validate[ctx]) vp_total[ctx] <= vp_total[ctx] + 1;
         if (discard[ctx]) discard_total[ctx] <= discard_total[ctx] + 1;
+        if (commit_aligned[ctx].valid && (cfg.mode == MODE_SPLIT || ctx == 0)) begin
+          aligned_total[ctx] <= aligned_total[ctx] + 1;
+        end
         if (restore_done[ctx]) last_done_cycle[ctx] <= cycle;
       end
     end
@@ -503,17 +539,22 @@ module srr_sequencer_tb;
     commits   = 0;
     @(negedge clk);
     commit_enable = 2'b11;
-    while (vp_total[0] == vp_before && commits < 100) begin
+
+    // Count aligned commits up to and including the one of the VP cycle
+    for (int waited = 0; waited < 100 && vp_total[0] == vp_before; waited++) begin
       @(negedge clk);
-      commits++;
+      if (commit_aligned[0].valid) commits++;
+      if (validate[0]) break;
     end
     commit_enable = '0;
-    check(commits == 20, $sformatf("first interval VP after %0d commits, expected 20", commits));
-    wait_cycles(3);
+    check(commits == 20, $sformatf("first interval VP at aligned commit %0d, expected 20", commits
+          ));
+    wait_cycles(3 + StaggerCycles);
     read_register(RegVpInterval, data);
     check(data == 1, $sformatf("interval VP counter %0d, expected 1", data));
     read_register(RegCommit0, data);
-    check(data == 20, $sformatf("commit counter %0d, expected 20", data));
+    check(data == 32'(aligned_total[0]), $sformatf(
+          "commit counter %0d, expected %0d", data, aligned_total[0]));
     read_register(RegCommit1, data);
     check(data == 0, "context 1 commits not counted in lockstep");
     expect_write(RegCommit0, 32'h0, 1'b0, "clear commit counter");
@@ -564,9 +605,13 @@ module srr_sequencer_tb;
     start_cores(1'b0);
     @(negedge clk);
     commit_enable = 2'b11;
-    repeat (15) @(negedge clk);
+    discards = 0;
+    while (discards < 16) begin
+      @(negedge clk);
+      if (commit_aligned[0].valid) discards++;
+    end
 
-    // The 16th commit arrives together with a parity error
+    // The 16th aligned commit arrives together with a parity error
     commit_error[0] = '{
         valid: 1'b1,
         cause: ERR_PARITY,
@@ -589,8 +634,14 @@ module srr_sequencer_tb;
     // Core 0 restarts two cycles before the restore is done and must find its records accepted
     while (!core_restart[0]) @(negedge clk);
     check(!commit_squash[0], "commit records accepted when core 0 restarts");
+    check(port_squash == 2'b11 && forward_squash[0], "squash held up to core 0's restart");
     @(negedge clk);
     check(port_squash == 2'b10, "core 0's port leaves squash with its restart");
+    check(!forward_squash[0], "forwarding leaves squash with core 0's restart");
+    while (!core_restart[1]) @(negedge clk);
+    check(port_squash == 2'b10, "core 1's port squashed up to its own restart");
+    @(negedge clk);
+    check(port_squash == 2'b00, "core 1's port leaves squash with its restart");
     wait_state(0, CTX_RUNNING, 60, "rollback");
     recovery = last_done_cycle[0] - last_error_cycle[0];
     $display("  recovery from error flag to last restart: %0d cycles", recovery);
@@ -664,8 +715,9 @@ module srr_sequencer_tb;
     @(negedge clk);
     commit_enable = '0;
     commit_trap   = '0;
+    repeat (StaggerCycles) @(negedge clk);
     check(vp_total[0] == 0, "no VP with a store pending");
-    wait_cycles(2);
+    wait_cycles(1);
     check(core_halt[0], "core halted after the SYSTEM commit");
     flag_error(0, ERR_PARITY, 1'b0, 1'b0);
     wait_cycles(2);
@@ -677,6 +729,7 @@ module srr_sequencer_tb;
   // A SYSTEM commit with the conditions met takes its VP at once; otherwise an exact VP
   task automatic test_system_vp();
     logic [31:0] data;
+    int discards;
     $display("test: SYSTEM VP");
     reset_block();
     start_cores(1'b0);
@@ -686,20 +739,124 @@ module srr_sequencer_tb;
     @(negedge clk);
     commit_enable = '0;
     commit_trap   = '0;
-    check(vp_total[0] == 1, "VP in the SYSTEM commit cycle");
-    check(ctx_state[0] == CTX_RUNNING, "no halt needed");
+
+    // Core 0's record reaches the aligned stream after the stagger
+    repeat (StaggerCycles - 1) @(negedge clk);
+    check(commit_aligned[0].valid && validate[0], "VP in the SYSTEM commit cycle");
     @(negedge clk);
+    check(vp_total[0] == 1, "one VP");
+    check(ctx_state[0] == CTX_RUNNING, "no halt needed");
     pending_empty[0] = 1'b0;
     commit_enable = 2'b01;
     commit_trap = 2'b01;
     @(negedge clk);
     commit_enable = '0;
-    commit_trap = '0;
+    commit_trap   = '0;
+    repeat (StaggerCycles + 1) @(negedge clk);
     pending_empty[0] = 1'b1;
     wait_state(0, CTX_RESTORING, 30, "exact VP and restore");
     wait_state(0, CTX_RUNNING, 30, "restart after the exact VP");
     read_register(RegVpSystem, data);
     check(data >= 2, $sformatf("system VPs %0d", data));
+
+    // The VP closed the window, so the next error rolls back
+    discards = discard_total[0];
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_cycles(2);
+    check(!escalated && discard_total[0] == discards + 1, "error after the trap VP rolls back");
+    wait_state(0, CTX_RUNNING, 60, "rollback after the trap VP");
+  endtask
+
+  // A SYSTEM record retired after the error, before the abort is acknowledged, escalates
+  task automatic test_system_late();
+    logic [31:0] data;
+    int restores;
+    $display("test: trap window, SYSTEM retired during the abort");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(5);
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    check(core_abort == 2'b11 && !core_halted[0], "abort raised, core 0 still retiring");
+    check(discard[0], "open epoch discarded");
+    restores = restore_count[0];
+    commit_trap = 2'b01;
+    @(negedge clk);
+    commit_trap   = '0;
+    commit_enable = '0;
+    wait_cycles(2);
+    check(escalated && reset_request && drain_stop, "SYSTEM record before the halt escalates");
+    check(ctx_state[0] == CTX_ESCALATED, "context escalated");
+    wait_cycles(30);
+    check(!restore_busy[0], "no restore after the escalation");
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_SYSTEM_WINDOW, $sformatf("logged cause %0d", data[3:0]));
+    expect_read(RegErrAddr, 32'h100, "logged address of the original report");
+    expect_read(RegErrCount, 32'h1, "one error counted");
+    check(restores == restore_count[0], "restore count unchanged");
+  endtask
+
+  // In lockstep a SYSTEM record still in the stagger line belongs to the open epoch
+  task automatic test_system_stagger();
+    logic [31:0] data;
+    $display("test: trap window, SYSTEM record in the stagger line");
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b01;
+    commit_trap   = 2'b01;
+    @(negedge clk);
+    commit_enable = '0;
+    commit_trap   = '0;
+    check(!commit_aligned[0].valid, "record still in the stagger line");
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h40,
+        syndrome: 8'h0
+    };
+    @(negedge clk);
+    commit_error[0] = '0;
+    check(escalated && !discard[0], "escalation, no rollback");
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_SYSTEM_WINDOW, $sformatf("logged cause %0d", data[3:0]));
+  endtask
+
+  // Split mode counts only the records of the context's own core
+  task automatic test_system_split();
+    logic [31:0] data;
+    $display("test: trap window in split mode");
+    reset_block();
+    start_cores(1'b1);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(5);
+
+    // Core 0's SYSTEM record during context 1's abort does not concern context 1
+    flag_error(1, ERR_PARITY, 1'b0, 1'b0);
+    commit_trap = 2'b01;
+    @(negedge clk);
+    commit_trap = '0;
+    wait_state(1, CTX_RUNNING, 60, "context 1 rolls back");
+    check(!escalated, "no escalation for the other core's record");
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_PARITY && data[4], $sformatf("log 0x%08h", data));
+    expect_write(RegErrInfo, 32'h8000_0000, 1'b0, "clear error log");
+
+    // Core 1's own SYSTEM record during the abort escalates
+    wait_cycles(4);
+    flag_error(1, ERR_PARITY, 1'b0, 1'b0);
+    commit_trap = 2'b10;
+    @(negedge clk);
+    commit_trap   = '0;
+    commit_enable = '0;
+    wait_cycles(2);
+    check(escalated, "core 1's SYSTEM record during the abort escalates");
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_SYSTEM_WINDOW && data[4], $sformatf("log 0x%08h", data));
   endtask
 
   // Drain handshake, mode change and resume
@@ -801,6 +958,9 @@ module srr_sequencer_tb;
     if (test_name == "all" || test_name == "retry_limit") test_retry_limit();
     if (test_name == "all" || test_name == "system_window") test_system_window();
     if (test_name == "all" || test_name == "system_vp") test_system_vp();
+    if (test_name == "all" || test_name == "system_late") test_system_late();
+    if (test_name == "all" || test_name == "system_stagger") test_system_stagger();
+    if (test_name == "all" || test_name == "system_split") test_system_split();
     if (test_name == "all" || test_name == "drain") test_drain();
     if (test_name == "all" || test_name == "split") test_split();
     if (test_name == "all" || test_name == "corrected") test_corrected();
