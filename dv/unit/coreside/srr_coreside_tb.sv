@@ -62,6 +62,7 @@ module srr_coreside_tb;
   srr_commit_t       [     NumCores-1:0]       commit_aligned;
   logic              [  NumContexts-1:0]       commit_seq_pending_empty;
   srr_error_t        [  NumContexts-1:0]       commit_seq_error;
+  logic              [     NumCores-1:0]       commit_seq_system_retired;
   srr_error_t                                  lockstep_seq_error;
 
   // Fault injection on core 1's request and on commit records
@@ -69,6 +70,7 @@ module srr_coreside_tb;
   logic                                        inject_commit_value;
   logic                                        inject_store_data;
   logic                                        inject_fake_store;
+  logic              [     NumCores-1:0]       inject_system;
 
   // Expected errors
   logic                                        expect_error;
@@ -173,6 +175,18 @@ module srr_coreside_tb;
       core_commit[1].store_addr  = 32'h0000_2000;
       core_commit[1].store_strb  = 4'b1111;
     end
+
+    // Mark some records as traps; the mark depends on the record only, so lockstep stays equal
+    for (int core = 0; core < NumCores; core++) begin
+      if (master_commit[core].valid && master_commit[core].insn[31:27] == 5'h1F) begin
+        core_commit[core].trap = 1'b1;
+      end
+      if (inject_system[core]) begin
+        core_commit[core]       = '0;
+        core_commit[core].valid = 1'b1;
+        core_commit[core].insn  = 32'h0000_0073;
+      end
+    end
   end
 
   // Units under test
@@ -222,18 +236,53 @@ module srr_coreside_tb;
   end
 
   srr_commit_if u_commit_if (
-      .clk_i                     (clk),
-      .rst_ni                    (rst_n),
-      .cfg_mode_i                (cfg.mode),
-      .core_commit_i             (core_commit),
-      .core_parity_error_i       (core_parity_error),
-      .store_valid_i             (commit_store_valid),
-      .store_i                   (commit_store),
-      .seq_commit_squash_i       (seq_commit_squash),
-      .commit_aligned_o          (commit_aligned),
-      .commit_seq_pending_empty_o(commit_seq_pending_empty),
-      .commit_seq_error_o        (commit_seq_error)
+      .clk_i                      (clk),
+      .rst_ni                     (rst_n),
+      .cfg_mode_i                 (cfg.mode),
+      .core_commit_i              (core_commit),
+      .core_parity_error_i        (core_parity_error),
+      .store_valid_i              (commit_store_valid),
+      .store_i                    (commit_store),
+      .seq_commit_squash_i        (seq_commit_squash),
+      .commit_aligned_o           (commit_aligned),
+      .commit_seq_pending_empty_o (commit_seq_pending_empty),
+      .commit_seq_error_o         (commit_seq_error),
+      .commit_seq_system_retired_o(commit_seq_system_retired)
   );
+
+  // Trap and SYSTEM reports: one cycle after the record, squashed or not
+  logic        [NumCores-1:0] expected_system_q;
+  int unsigned                system_reports         [NumCores];
+  int unsigned                system_reports_squashed[NumCores];
+
+  initial begin
+    for (int core = 0; core < NumCores; core++) begin
+      system_reports[core] = 0;
+      system_reports_squashed[core] = 0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_system_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        expected_system_q[core] <= core_commit[core].valid &&
+            (core_commit[core].trap || core_commit[core].insn[6:0] == 7'b1110011);
+        if (commit_seq_system_retired[core] != expected_system_q[core]) begin
+          $display("tb: ERROR core %0d trap report %0b, expected %0b at cycle %0d", core,
+                   commit_seq_system_retired[core], expected_system_q[core], cycle);
+          errors++;
+        end
+        if (commit_seq_system_retired[core]) begin
+          system_reports[core] <= system_reports[core] + 1;
+          if (seq_commit_squash[lockstep?0 : core]) begin
+            system_reports_squashed[core] <= system_reports_squashed[core] + 1;
+          end
+        end
+      end
+    end
+  end
 
   // Journal and forwarding models, one per port
   for (genvar core = 0; core < NumCores; core++) begin : g_model
@@ -404,11 +453,64 @@ module srr_coreside_tb;
     if (u_lockstep_axi.own_port) own_port_cycles <= own_port_cycles + 1;
   end
 
+  // Cycle of the latest parity input; its error is due when the record of that cycle is aligned
+  int unsigned parity_due;
+  int unsigned parity_checked;
+  int unsigned mismatch_due;
+  int unsigned mismatch_checked;
+  int unsigned store_checked;
+  logic [NumContexts-1:0] pending_empty_q;
+  initial begin
+    parity_due = 0;
+    parity_checked = 0;
+    mismatch_due = 0;
+    mismatch_checked = 0;
+    store_checked = 0;
+  end
+
   // Error monitor
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (core_parity_error[core]) begin
+          parity_due = cycle + ((lockstep && core == 0) ? 1 + StaggerCycles : 1);
+        end
+      end
+      if (inject_commit_value && master_commit[1].valid) begin
+        mismatch_due = cycle + 1;
+      end
+      pending_empty_q <= commit_seq_pending_empty;
       for (int context_index = 0; context_index < NumContexts; context_index++) begin
+        if (commit_seq_error[context_index].valid &&
+            commit_seq_error[context_index].cause == ERR_PARITY) begin
+          if (cycle != parity_due) begin
+            $display("tb: ERROR parity error flagged at cycle %0d, expected %0d", cycle,
+                     parity_due);
+            errors++;
+          end
+          parity_checked <= parity_checked + 1;
+        end
+        if (commit_seq_error[context_index].valid &&
+            commit_seq_error[context_index].cause == ERR_COMMIT_MISMATCH) begin
+          if (cycle != mismatch_due) begin
+            $display("tb: ERROR commit mismatch flagged at cycle %0d, expected %0d", cycle,
+                     mismatch_due);
+            errors++;
+          end
+          mismatch_checked <= mismatch_checked + 1;
+        end
+
+        // The store that fails its check is never in a cycle where the queue reads empty
+        if (commit_seq_error[context_index].valid &&
+            commit_seq_error[context_index].cause == ERR_STORE_CHECK) begin
+          if (pending_empty_q[context_index]) begin
+            $display("tb: ERROR pending queue read empty with a failing store at cycle %0d",
+                     cycle - 1);
+            errors++;
+          end
+          store_checked <= store_checked + 1;
+        end
         if (commit_seq_error[context_index].valid) begin
           if (expect_error && commit_seq_error[context_index].cause == expected_cause) begin
             detections <= detections + 1;
@@ -495,6 +597,10 @@ module srr_coreside_tb;
   endtask
 
   int unsigned detections_before;
+
+  // Squash, abort after two cycles, the 24-cycle wait and the restart
+  localparam int unsigned ShortestRollback = 27;
+  int unsigned burst_rollback_start;
 
   // Squash a split context for a few cycles while its core keeps running
   task automatic short_squash(int unsigned context_index);
@@ -592,6 +698,7 @@ module srr_coreside_tb;
     inject_commit_value = 1'b0;
     inject_store_data   = 1'b0;
     inject_fake_store   = 1'b0;
+    inject_system       = '0;
     expect_error        = 1'b0;
     expected_cause      = ERR_NONE;
     detections          = 0;
@@ -658,12 +765,47 @@ module srr_coreside_tb;
     end
     report_progress("split short squashes");
 
+    // A SYSTEM record presented while its context is squashed is still reported
+    for (int core = 0; core < NumCores; core++) begin
+      set_squash(core, 1'b1);
+      step(1);
+      inject_system[core] <= 1'b1;
+      step(1);
+      inject_system[core] <= 1'b0;
+      step(2);
+      set_squash(core, 1'b0);
+      step(20);
+    end
+
     // Lockstep traffic with rollbacks
     $display("tb: lockstep traffic");
     quiesce();
     start_mode(MODE_LOCKSTEP, seed * 13 + 5);
     traffic(8000, 8, seed * 17);
     report_progress("lockstep traffic");
+
+    // Roll back just after core 1 starts a write burst. Its last beats are taken and answered
+    // before the earliest restart, so the rollback keeps its shortest length.
+    for (int unsigned round = 0; round < 4; round++) begin
+      waited = 0;
+      do begin
+        step(1);
+        waited++;
+      end while (!(master_req[1].aw_valid && core_axi_rsp[1].aw_ready &&
+                   master_req[1].aw.len != '0) && waited < 4000);
+      if (waited >= 4000) begin
+        $display("tb: ERROR core 1 issued no write burst in lockstep");
+        errors++;
+      end
+      burst_rollback_start = cycle;
+      rollback(0, seed * 19 + round);
+      if (cycle - burst_rollback_start > ShortestRollback) begin
+        $display("tb: ERROR a rollback inside a write burst took %0d cycles",
+                 cycle - burst_rollback_start);
+        errors++;
+      end
+    end
+    report_progress("lockstep rollbacks inside write bursts");
 
     // Lockstep detection
     expect_detection(ERR_AXI_MISMATCH);
@@ -691,6 +833,15 @@ module srr_coreside_tb;
     check_detection("lockstep parity error on core 0");
     end_detection();
     rollback(0, seed + 202);
+    step(200);
+
+    expect_detection(ERR_PARITY);
+    core_parity_error[1] <= 1'b1;
+    step(1);
+    core_parity_error[1] <= 1'b0;
+    check_detection("lockstep parity error on core 1");
+    end_detection();
+    rollback(0, seed + 203);
     traffic(1000, 0, seed);
     report_progress("lockstep detection");
 
@@ -724,9 +875,17 @@ module srr_coreside_tb;
              g_model[1].dispatched_q, g_model[1].device_loads_q, g_model[1].bursts_q,
              g_model[1].squashed_answers_q);
     $display("tb: core 1 served by its own port in %0d cycles", own_port_cycles);
+    $display("tb: parity errors flagged on time %0d, commit mismatches %0d, store checks %0d",
+             parity_checked, mismatch_checked, store_checked);
+    $display("tb: trap and SYSTEM reports %0d/%0d, %0d/%0d of them while squashed",
+             system_reports[0], system_reports[1], system_reports_squashed[0],
+             system_reports_squashed[1]);
     total_errors = errors + master_errors[0] + master_errors[1];
     if (master_writes[0] < 500 || master_reads[0] < 500 || master_writes[1] < 500 ||
-        master_reads[1] < 500 || master_stores[0] < 200 || master_stores[1] < 200) begin
+        master_reads[1] < 500 || master_stores[0] < 200 || master_stores[1] < 200 ||
+        system_reports[0] < 10 || system_reports[1] < 10 || system_reports_squashed[0] == 0 ||
+        system_reports_squashed[1] == 0 || parity_checked != 3 ||
+        mismatch_checked == 0 || store_checked == 0) begin
       $display("tb: ERROR too little traffic completed");
       total_errors++;
     end

@@ -716,6 +716,47 @@ module srr_drain_tb;
     end_test(name);
   endtask
 
+  // Push one sequential run that starts a page and validate it at once
+  task automatic push_run(int unsigned ring, int unsigned count);
+    srr_addr_t base;
+    base = {3'b000, 1'(ring), 16'($urandom()), 10'h000, 2'b00};
+    for (int unsigned index = 0; index < count; index++) begin
+      push_entry(ring, base + 32'(4 * index), srr_strb_t'($urandom_range(15, 1)), 1'b0, $urandom(),
+                 '0);
+    end
+    validate(ring);
+  endtask
+
+  // A run validated as a whole goes out in bursts of four, whatever mix of paired and single
+  // reads the grants and the write channel cause
+  task automatic test_full_bursts(srr_mode_e mode);
+    string       name;
+    int unsigned count;
+    int unsigned expected;
+    name  = (mode == MODE_LOCKSTEP) ? "full_bursts_lockstep" : "full_bursts_split";
+    count = (mode == MODE_LOCKSTEP) ? JournalDepth / 4 : JournalDepth / 8;
+    begin_test(name, mode, 100, 100, 20, 8);
+    expected = 0;
+    for (int round = 0; round < 12; round++) begin
+      @(negedge clk);
+      grant_percent = (round % 3 == 0) ? 100 : 70;
+      ready_percent = (round % 2 == 0) ? 100 : 60;
+      push_run(0, count);
+      expected += count / DrainBurstMax;
+      if (mode == MODE_SPLIT) begin
+        push_run(1, count);
+        expected += count / DrainBurstMax;
+      end
+      wait_drained();
+    end
+    report_rate(name);
+    if (u_memory.burst_histogram[1] + u_memory.burst_histogram[2] + u_memory.burst_histogram[3]
+        != 0 || u_memory.burst_histogram[DrainBurstMax] != expected) begin
+      fail($sformatf("%0d bursts of four expected", expected));
+    end
+    end_test(name);
+  endtask
+
   // Change the mode between drained phases, as the drain handshake allows
   task automatic test_mode_switch();
     begin_test("mode_switch", MODE_LOCKSTEP, 80, 80, 20, 8);
@@ -794,6 +835,8 @@ module srr_drain_tb;
     test_tag_upset(MODE_SPLIT);
     test_sparse(MODE_LOCKSTEP);
     test_sparse(MODE_SPLIT);
+    test_full_bursts(MODE_LOCKSTEP);
+    test_full_bursts(MODE_SPLIT);
     test_containment();
     test_mode_switch();
     test_reset_traffic();

@@ -1066,6 +1066,20 @@ module srr_forward_tb
         doubles_reported == 0 || loads_device == 0 || squashes == 0) begin
       fail("a scenario of the test plan was never exercised");
     end
+
+    // Check that every kind of load was answered, two reads in one bank one cycle later
+    for (int kind = 0; kind < KindCount; kind++) begin
+      if (latency_min[kind] == 1 << 30) begin
+        fail($sformatf("no load of kind %0d was ever answered", kind));
+      end
+    end
+    if (latency_min[KindTwoReadsOneBank] != latency_min[KindTwoReads] + 1) begin
+      fail($sformatf(
+           "two reads in one bank took %0d cycles at best, two banks %0d",
+           latency_min[KindTwoReadsOneBank],
+           latency_min[KindTwoReads]
+           ));
+    end
     if (errors == 0) begin
       $display("forward: PASS");
     end else begin
