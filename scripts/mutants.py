@@ -19,6 +19,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv/mutants/mutants.tsv")
 TOTAL = 30
 MINIMUM_PER_UNIT = 2
+MAXIMUM_WAIVED = 2
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test", "operator", "disposition"]
 TABLE_TITLE = ("# Mutation table. Every row is a deliberate test bug: a one-line fault that is "
                "applied to a copy of the repository, never to the working tree, and run against "
@@ -454,16 +455,17 @@ def draw(args):
         say(f"draw:   {unit:10s} {sizes[unit]:5d} lines, {control:3d} control and {data:3d} data "
             "candidates")
 
-    # Quotas for the whole table, less the rows it already holds
-    rng = random.Random(args.seed)
+    # Quotas for the whole table, split as the first draw split them, less the rows it holds
+    first = [int(seed) for comment in comments for seed in re.findall(r"seed (\d+)", comment)]
+    rng = random.Random(first[0] if first else args.seed)
     wanted = split_classes(quotas(sizes, args.count), rng)
     for row in rows:
         key = (row["unit"], row["class"])
         if key in wanted:
             wanted[key] -= 1
     wanted = {key: max(0, value) for key, value in wanted.items()}
-    missing = sum(wanted.values())
-    if missing == 0:
+    missing = min(sum(wanted.values()), args.count - len(rows))
+    if missing <= 0:
         say("draw: the table already holds its share for every unit, nothing added")
         return 0
 
@@ -475,6 +477,8 @@ def draw(args):
     chosen = []
     for relaxed in (False, True):
         for key in order:
+            if len(chosen) == missing:
+                break
             unit, kind, line, options = by_key[key]
             if (line.path, line.text.strip()) in taken:
                 continue
@@ -490,8 +494,8 @@ def draw(args):
             wanted[slot] -= 1
             taken.add((line.path, line.text.strip()))
             chosen.append((unit, kind, line, options))
-    if sum(wanted.values()):
-        say(f"draw: {sum(wanted.values())} rows could not be filled")
+    if len(chosen) < missing:
+        say(f"draw: {missing - len(chosen)} rows could not be filled")
 
     # Pick each line's operator, then one of its places on the line
     identifier = next_id(comments, rows)
@@ -574,7 +578,11 @@ def build_options(work, unit):
 
 
 def run_one(source, work, unit, row, timeout):
-    """Build and run one unit test on a copy, with the row's mutation when a row is given."""
+    """Build and run one unit test on a copy, with the row's mutation when a row is given.
+
+    The unmutated runs start first and take four build jobs, since the slowest of them sets the
+    length of the whole run.
+    """
     name = row["id"] if row else f"base-{unit}"
     folder = work / name
     copy = folder / "root"
@@ -589,7 +597,8 @@ def run_one(source, work, unit, row, timeout):
         return name, "gone", 0.0
     began = time.monotonic()
     command = ["make", "--no-print-directory", "-C", str(copy / "dv" / "unit" / unit), "test",
-               f"ROOT={copy}", f"BUILD={build}", "JOBS=1"] + build_options(work, unit)
+               f"ROOT={copy}", f"BUILD={build}", f"JOBS={1 if row else 4}"] + build_options(
+                   work, unit)
     with log_path.open("w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
@@ -652,8 +661,13 @@ def run(args):
         say("run: " + ", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
         return 0
 
-    # Judge every row whose unit test passes
+    # Judge every row whose unit test passes; at most two rows may be waived
     passed = failed = skipped = 0
+    waived = [row["id"] for row in rows if row["disposition"].startswith("waived")]
+    if len(waived) > MAXIMUM_WAIVED:
+        say(f"run: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAXIMUM_WAIVED} "
+            "may be")
+        failed += len(waived) - MAXIMUM_WAIVED
     for row in rows:
         result = results[row["id"]]
         disposition = row["disposition"]
@@ -718,6 +732,20 @@ def apply_command(args):
     return 0
 
 
+def drop_command(args):
+    source = Path(args.root).resolve()
+    table = source / args.table if not Path(args.table).is_absolute() else Path(args.table)
+    comments, rows = read_table(table)
+    kept = [row for row in rows if row["id"] != args.id]
+    if len(kept) == len(rows):
+        say(f"drop: no row {args.id}")
+        return 1
+    comments.append(f"# {args.id} left the table: {args.reason}")
+    write_table(table, comments, kept)
+    say(f"drop: {args.id} removed, {len(kept)} rows left")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=str(ROOT), help="repository to read")
@@ -740,11 +768,17 @@ def main():
     apply_parser.add_argument("id")
     apply_parser.add_argument("destination")
 
+    drop_parser = commands.add_parser("drop", help="remove a row that does not build or is gone")
+    drop_parser.add_argument("id")
+    drop_parser.add_argument("reason", choices=["it does not build", "its line is gone"])
+
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
     if args.command == "run":
         return run(args)
+    if args.command == "drop":
+        return drop_command(args)
     return apply_command(args)
 
 

@@ -1,0 +1,137 @@
+# Mutation testing
+
+The table `mutants.tsv` holds 30 one-line faults in the unit RTL. They are deliberate test bugs.
+Each one is applied to a copy of the repository in the build folder, never to the working tree,
+and the copy is run against the unit test named in its row. A fault is killed when that test
+fails after it has built. A build error or the wall-clock time-out is not a kill, while the
+testbench's own cycle watchdog is.
+
+## The draw
+
+`scripts/mutants.py draw --seed N` reads the RTL files of each unit and collects candidate lines:
+statements that contain an operator from the list below. Comments, declarations, generate
+conditions, `for` headers, lines that name the reset input and lines that occur twice in one file
+are left out, and so are the assertion files. Reset values are candidates. The candidates are
+shuffled once with GNU `shuf`, fed a random source derived from the seed, and the rows are taken
+in that order. Every draw records its seed in a comment line of the table.
+
+The 30 rows are spread over the units in proportion to their lines of logic, with at least two per
+unit. Half of them are in control logic and half in data paths. A line counts as control when it
+is an if or case condition, when it assigns a signal named for state, valid, ready, enable,
+select, grant, count or pointer (or a similar handshake word), or when it assigns a logical or
+comparison result or a one-bit constant. Every other line counts as data. The operator of each
+row is picked from those that apply to its line with a generator seeded by the seed and the row
+number, and so is the place on the line when the operator occurs more than once.
+
+| operator | change |
+|---|---|
+| eq-ne | `==` becomes `!=` |
+| ne-eq | `!=` becomes `==` |
+| land-lor | `&&` becomes `\|\|` |
+| lor-land | `\|\|` becomes `&&` |
+| and-or | binary `&` becomes `\|` |
+| or-and | binary `\|` becomes `&` |
+| plus-minus | `+ 1` becomes `- 1` |
+| minus-plus | `- 1` becomes `+ 1` |
+| one-zero | `1'b1` becomes `1'b0` |
+| zero-one | `1'b0` becomes `1'b1` |
+| lt-le | `<` becomes `<=` |
+| le-lt | `<=` (a comparison) becomes `<` |
+| gt-ge | `>` becomes `>=` |
+| ge-gt | `>=` becomes `>` |
+| invert-if | `if (c)` becomes `if (!(c))` |
+| swap-ternary | `c ? a : b` becomes `c ? b : a` |
+| drop-or-term | one term of an `\|` or `\|\|` chain is removed |
+| drop-not | a `!` or `~` in front of an operand is removed |
+
+The table is committed before any run. A row leaves it only when its fault does not build or its
+line is gone (the old text is no longer found in the file), and a comment line then says so. A
+later draw only adds rows, at most as many as the table lacks of 30. It fills the shares that
+have fallen short, with the control and data split of the first draw, and numbers the new rows
+after the highest number used so far.
+
+## Running
+
+Run every row with its unit test, and the unit tests unmutated:
+
+```
+make mutants
+```
+
+The target prints one line per row and closes with `N passed, N failed`. A row passes when it is
+killed, when it survives and its disposition column says `equivalent` and its proof holds, or when
+it survives and the column says `waived:` followed by the reason. At most two rows may be waived.
+A row fails when it survives otherwise, does not build, runs past the time-out or has lost its
+line. Rows of a unit whose unmutated test does not pass are skipped
+and counted apart, because a unit's share joins the target once its own tests pass. Set
+`MUTANTS_JOBS` to change the number of parallel rows. When `ccache` is installed, it is used for
+the C++ build of the testbenches.
+
+You can also run a few rows by name, apply one row to a copy to look at it, or take a row out of
+the table when it no longer builds or its line is gone:
+
+```
+python3 scripts/mutants.py run M03 M17 --build build/mutants
+python3 scripts/mutants.py apply M03 build/mutants/look
+python3 scripts/mutants.py drop M13 "its line is gone"
+python3 scripts/mutants.py draw --seed N
+```
+
+An equivalence proof is an eqy configuration `dv/mutants/<id>.eqy`, in which `@GOLD@` and `@GATE@`
+stand for the repository and the mutated copy.
+
+## Results
+
+The table was drawn with seed 17988 and committed before any run. The first run, against the
+committed RTL and unit tests, killed 27 of the 30 rows. The three survivors changed behavior that
+the unit tests did not check, so none of them was equivalent, and each unit test got a stronger
+check that kills it:
+
+* M05 left a load that needs two reads in one bank waiting until a squash or reset removed it.
+  The forwarding test now requires every kind of load to be answered and two reads in one bank to
+  take exactly one cycle more than two reads in different banks.
+* M18 miscounted burst lengths when paired and single journal reads mix, so a run of validated
+  entries went out partly as 2-beat bursts. The drain test now validates page-aligned runs as a
+  whole, in both modes and with varying grant and write-channel rates, and requires bursts of four.
+* M29 made core 1's port answer a write burst cut by a rollback only after its beat counter wrapped,
+  about 260 cycles late. The core-side test now rolls back just after core 1 starts a write burst
+  and requires the rollback to take its shortest length.
+
+M13 later left the table because its line was rewritten, and M31 was drawn in its place with
+seed 34764. No row is waived and no equivalence proof was needed.
+
+| row | unit | class | operator | line | result |
+|---|---|---|---|---|---|
+| M01 | coreside | control | land-lor | `rtl/srr_core_port.sv:278` | killed |
+| M02 | forward | control | zero-one | `rtl/srr_forward_memory.sv:125` | killed |
+| M03 | journal | control | land-lor | `rtl/srr_journal.sv:349` | killed |
+| M04 | forward | data | or-and | `rtl/srr_forward_memory.sv:105` | killed |
+| M05 | forward | data | or-and | `rtl/srr_forward_bank.sv:126` | killed by the new check |
+| M06 | coreside | control | drop-not | `rtl/srr_core_port.sv:406` | killed |
+| M07 | sequencer | control | eq-ne | `rtl/srr_apb_regs.sv:535` | killed |
+| M08 | journal | data | eq-ne | `rtl/srr_journal.sv:720` | killed |
+| M09 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:379` | killed |
+| M10 | journal | control | land-lor | `rtl/srr_journal.sv:494` | killed |
+| M11 | checkpoint | control | ne-eq | `rtl/srr_checkpoint_file.sv:102` | killed |
+| M12 | journal | control | invert-if | `rtl/srr_journal.sv:445` | killed |
+| M14 | forward | control | zero-one | `rtl/srr_forward.sv:423` | killed |
+| M15 | forward | control | drop-or-term | `rtl/srr_forward.sv:439` | killed |
+| M16 | drain | control | gt-ge | `rtl/srr_drain_lane.sv:150` | killed |
+| M17 | coreside | data | one-zero | `rtl/srr_core_port.sv:398` | killed |
+| M18 | drain | data | plus-minus | `rtl/srr_drain_lane.sv:259` | killed by the new test |
+| M19 | journal | data | and-or | `rtl/srr_journal.sv:470` | killed |
+| M20 | drain | control | eq-ne | `rtl/srr_drain.sv:437` | killed |
+| M21 | checkpoint | data | swap-ternary | `rtl/srr_checkpoint_stream.sv:206` | killed |
+| M22 | journal | data | drop-not | `rtl/srr_journal_inflight.sv:71` | killed |
+| M23 | drain | data | eq-ne | `rtl/srr_drain.sv:209` | killed |
+| M24 | coreside | data | one-zero | `rtl/srr_core_port.sv:402` | killed |
+| M25 | checkpoint | data | one-zero | `rtl/srr_checkpoint.sv:178` | killed |
+| M26 | sequencer | data | swap-ternary | `rtl/srr_sequencer.sv:114` | killed |
+| M27 | sequencer | data | one-zero | `rtl/srr_apb_regs.sv:291` | killed |
+| M28 | hsiao | control | eq-ne | `rtl/srr_hsiao_dec.sv:48` | killed |
+| M29 | coreside | data | minus-plus | `rtl/srr_lockstep_axi.sv:175` | killed by the new test |
+| M30 | hsiao | data | and-or | `rtl/srr_hsiao_enc.sv:25` | killed |
+| M31 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:201` | not run yet |
+
+With 8 workers and `ccache`, `make mutants` takes about 6 minutes. The unmutated journal test,
+which builds the testbench at two journal depths, sets that length.
