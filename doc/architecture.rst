@@ -7,7 +7,7 @@ validated. The register writes that the cores report on their commit ports go in
 double-buffered register checkpoint. When a unit detects an error, the sequencer discards the open
 epoch, streams the checkpoint back into the cores and restarts them at the last validation point
 (VP). What you see at the ports and registers is specified in the interface specification, which
-takes precedence where the two differ. The differences known today are listed at the end of this
+takes precedence where the two differ. The known differences are listed at the end of this
 document.
 
 The block runs on one clock (96 MHz, 10.4 ns) and one active-low reset, whose release is
@@ -18,34 +18,34 @@ Block diagram
 
 ::
 
-                  +-------------+   +-------------+     +---------------+     +--------------+
-   core 0 AXI <-->|             |<->| core port 0 |---->|               |---->|              |
-                  | lockstep    |   +-------------+     | store journal |     | drain engine |
-   core 1 AXI <-->| AXI mirror  |<->| core port 1 |---->| tags in flops |     +--------------+
-                  | and compare |   +-------------+     | 2 SRAM banks  |            |
-                  +-------------+          ^            +---------------+            v
-                         |                 | answers       |         ^       +-------------+
-                         | store records   |      lookups  v         | reads | memory port |<-> memory
-                         v                 |        +-----------------+      | AXI master  |
-   commit, parity  +------------------+    +--------| load forwarding |<---->|             |
-   of both cores ->| commit interface |             +-----------------+ AR/R +-------------+
-                   +------------------+
-                         | aligned records
-                         v
-                   +------------------+   beats, restart    +---------------+
-                   | checkpoint files |-------------------->| restore ports |--> cores
-                   +------------------+                     +---------------+
-                         ^ VP, discard, restore                     ^ abort, halt
-                         |                                          |
-                   +--------------------+---------------------------+
-                   | recovery sequencer |<-- error reports of the units
-                   |                    |--> reset_request_o
-                   +--------------------+
-                         ^ configuration, commands, status, events
-                         v
-   APB <---------->+--------------------+
-                   | registers          |--> irq_o
-                   +--------------------+
+                +-------------+   +-------------+     +---------------+     +--------------+
+ core 0 AXI <-->|             |<->| core port 0 |---->|               |---->|              |
+                | lockstep    |   +-------------+     | store journal |     | drain engine |
+ core 1 AXI <-->| AXI mirror  |<->| core port 1 |---->| tags in flops |     +--------------+
+                | and compare |   +-------------+     | 2 SRAM banks  |            |
+                +-------------+          ^            +---------------+            v
+                       |                 | answers       |         ^       +-------------+
+                       | store records   |      lookups  v         | reads | memory port |<-> memory
+                       v                 |        +-----------------+      | AXI master  |
+ commit, parity  +------------------+    +--------| load forwarding |<---->|             |
+ of both cores ->| commit interface |             +-----------------+ AR/R +-------------+
+                 +------------------+
+                       | aligned records
+                       v
+                 +------------------+   beats, restart    +---------------+
+                 | checkpoint files |-------------------->| restore ports |--> cores
+                 +------------------+                     +---------------+
+                       ^ VP, discard, restore                     ^ abort, halt
+                       |                                          |
+                 +--------------------+---------------------------+
+                 | recovery sequencer |<-- error reports of the units
+                 |                    |--> reset_request_o
+                 +--------------------+
+                       ^ configuration, commands, status, events
+                       v
+ APB <---------->+--------------------+
+                 | registers          |--> irq_o
+                 +--------------------+
 
 Units
 -----
@@ -309,9 +309,9 @@ loads per core in its load table.
 
 A lane that would come from memory while an older validated entry of the word still holds that
 byte makes the load wait. The load re-checks the written bit of those slots in each cycle and
-reads memory once they have drained. Device loads take all lanes from memory with AxCACHE 0, and their
-reads are issued only when the sequencer releases them at the port. Forwarding reports a decode
-as busy for the sequencer from the read request of an open entry until its decode.
+reads memory once they have drained. Device loads take all lanes from memory with AxCACHE 0, and
+their reads are issued only when the sequencer releases them at the port. Forwarding reports a
+decode as busy for the sequencer from the read request of an open entry until its decode.
 
 Drain engine
 ------------
@@ -419,9 +419,11 @@ Rollback
 
 A unit registers its error report before the sequencer sees it (the drain registers it twice).
 D below is the cycle in which the unit detects the error. The commit interface takes a parity
-input one cycle before the record of that cycle reaches the aligned stream, so that the report
-arrives together with the record and no VP can include it. D is then the cycle of the pin, or two
-cycles after it for core 0 in lockstep.
+input, and compares the two cores' records, one cycle before the records reach the aligned
+stream, so that the report arrives together with them and no VP can include them. A store commit
+that fails its pending-store check keeps the queue from reading empty in its cycle, which blocks
+the VP of that cycle. For a parity input D is the cycle of the pin, or two cycles after it for
+core 0 in lockstep.
 
 .. list-table:: Recovery sequence (core halting one cycle after abort)
    :header-rows: 1
@@ -482,8 +484,8 @@ Budgets
    * - Clock
      - 10.4 ns
      - Two-stage match (compare, then one-hot select), SRAM output registered before the
-       decoders, forwarding merge in a separate stage. The slack comes from ``make synth``, which
-       was not run for these figures.
+       decoders, forwarding merge in a separate stage. ``make synth`` reports +1.95 ns of setup
+       slack at the slow corner before placement.
    * - Recovery
      - 48 cycles
      - D+25 in lockstep and D+23 in split mode by the sequence above, 27 cycles from core 0's
@@ -501,11 +503,11 @@ Budgets
      - 2 banks of 64 rows by 40 bits
    * - Flops
      - About 16,500
-     - 21,731 flop bits after Yosys elaboration (``proc``, ``flatten``, ``opt -fast``), of which
-       18,435 sit in registers and 3,296 in queues and buffers that synthesis maps to flops
+     - 21,397 flops after ``make synth``
    * - Cells
      - About 55,000
-     - Reported by ``make synth``, not run for these figures
+     - 127,355 after ``make synth``, with 256 clock gates and the two macros, far above the
+       budget. The layout runs at a journal depth of 32, as planned for a design of this size.
 
 Where the rules sit
 -------------------
@@ -523,7 +525,7 @@ Where the rules sit
      - ``srr_core_port.sv``, ``srr_journal_ring.sv``
    * - Lockstep mirror, request compare, device read confirmation
      - ``srr_lockstep_axi.sv``
-   * - Commit alignment and compare, pending-store check
+   * - Commit alignment and compare, pending-store check, trap and SYSTEM reports
      - ``srr_commit_if.sv``, ``srr_commit_pending_queue.sv``
    * - Two-stage match, coalescing, one open entry per word
      - ``srr_journal.sv``, ``srr_journal_tags.sv``, assertion ``a_one_open_per_word`` in
@@ -596,10 +598,6 @@ Differences from the specification
 These points of the RTL differ from the interface specification or from the plan. The design
 review names the tests and runs that show them.
 
-* A commit mismatch or a pending-store error reaches the sequencer one cycle after the aligned
-  record that shows it, so a VP can still be taken in the cycle of that record. The record then
-  goes into the checkpoint, and the rollback that follows returns to that VP. Parity inputs are
-  taken early enough to avoid this.
 * There is no device replay entry. A rollback drops the response of an issued device read like
   any other read, and the re-executed load reads the device again.
 * An accepted device store is not a VP trigger, and later stores are not held behind an open

@@ -95,8 +95,9 @@ Findings
        journal drops the context's stores in its pipeline and in-flight table.
      - ``make unit-coreside`` (rollbacks under traffic) passes. ``random`` injects parity and
        commit upsets while programs run, and the reference model checks that no discarded store
-       reaches memory. It fails now: its lockstep round at interval 16 (352 upsets, each rolled
-       back once) ends with x2 and x8 unlike the golden state, which is not analysed yet.
+       reaches memory. Its split round passes (138 upsets, 138 rollbacks). Its lockstep round at
+       interval 16 ends in an escalation, which the reference model predicts and the test does
+       not expect, so the test fails on its watchdog. This is not analysed yet.
    * - R8
      - A device read outstanding at a rollback is done twice: its response is dropped, the
        replay buffer stays empty, and the re-executed load reads the device again. A VP after the
@@ -147,17 +148,17 @@ Findings
      - Wide word registers (tag fields, checkpoint slots) are written through
        ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs at
        a journal depth of 32 from the same config.
-     - ``make synth``: 126,986 cells, 21,285 flops, 256 clock gates and the two macros, with
-       +0.33 ns setup slack at the slow corner before placement. The cell count is far above the
-       plan's figure and stands in the README's known issues. ``make pnr`` has not been run.
+     - ``make synth``: 127,355 cells, 21,397 flops, 256 clock gates and the two macros. The
+       cell count is far above the plan's figure and stands in the README's known issues.
+       ``make pnr`` has not been run.
    * - R13
      - One program run per injection at about 30,000 cycles is 6×10^8 cycles for 20,000 upsets,
        about 25 minutes on a 2-core machine with assertions and the model on.
      - Medium
      - Runs carry about one injection per epoch, each classified by the reference model within a
        bound, and the full campaign is a separate make target with a fixed-seed part in CI.
-     - Not covered yet: the campaign target does not exist. ``random`` injects a few upsets per
-       program and checks one rollback per upset.
+     - Not covered yet: the campaign target does not exist. ``random`` injects upsets while
+       programs run and checks one rollback per upset.
    * - R14
      - The open entry and the newest validated entry of a load share a bank half the time in
        lockstep and always in split mode, which the stage count left out.
@@ -165,8 +166,8 @@ Findings
      - A load that needs two reads of one bank takes one cycle more (``srr_forward_bank.sv``).
        The interface specification states it in the load latency.
      - ``make unit-forward`` passes (6 cycles from lookup to answer against 5).
-       ``load_sources`` passes: such loads occur in both modes and take 10 cycles from AR to R
-       against 9.
+       ``load_sources`` passes: such loads occur in both modes and take 10 cycles from AR
+       handshake to R, against 9 for two entries in different banks in lockstep.
    * - S1
      - Coalescing moves a later memory store ahead of an earlier device store: B=1, doorbell D1,
        then B=2 coalesces into the first entry, and the device sees B=2 when D1 lands.
@@ -211,10 +212,11 @@ Findings
      - High
      - A store commits only after its AW/W handshake (a rule on the core, which the core model
        meets), and a store commit with no pending-store entry is an error that blocks the VP.
-       Partly built: the error is raised (``srr_commit_pending_queue.sv``), but it reaches the
-       sequencer one cycle after the record and does not block a VP in the cycle of the record.
-     - ``make unit-coreside`` (store commit with no AXI store detected) passes. The VP
-       timing is not covered yet.
+       Built: the error is raised (``srr_commit_pending_queue.sv``), and the queue does not read
+       empty in the cycle of the failing commit, so no VP is taken in that cycle
+       (``srr_commit_if.sv``).
+     - ``make unit-coreside`` passes. It detects a store commit with no AXI store and checks that
+       the queue never reads empty in the cycle of a failing store check.
 
 Runs
 ----
@@ -247,13 +249,17 @@ The results in the table come from these runs.
        ``make unit-hsiao``
      - Pass
    * - ``make top-test``
-     - 17 of 21 runs pass. ``registers`` fails on the self-test result slots, which read 0.
-       ``device_once`` fails as in R8. ``reset_traffic`` fails because requests presented after
-       a reset enter the journal (OCCUPANCY reads 1) and core 1 receives core 0's response IDs.
-       ``random`` fails as in R7.
+     - 17 of 21 runs pass. Three fail as listed in ``dv/tb/known_failures.list``:
+       ``registers`` (the self-test result slots read 0), ``device_once`` (R8) and
+       ``reset_traffic`` (requests presented after a reset enter the journal, and core 1
+       receives core 0's response IDs). ``random`` fails as described in R7. The reference
+       model measured at most 23 cycles from abort to the last restart.
    * - ``make perf``
      - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.08% on each core, which
        fails the target. Split mode took 3,909 watermark VPs and 2 interval VPs, with no
        journal-full stall and a peak occupancy of 118.
+   * - ``make synth``
+     - 127,355 cells, 21,397 flops, 256 clock gates and 2 RAM macros at full size. Worst setup
+       slack +1.95 ns at the slow corner before placement.
 
-Neither ``make synth`` nor ``make pnr`` has been run for this table.
+``make pnr`` has not been run for this table.
