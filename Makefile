@@ -21,7 +21,7 @@ SV_FILES    := $(shell git ls-files '*.sv' 2>/dev/null)
 LAYOUT_DEPTH := 32
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test unit-test top-test \
-        perf model synth pnr clean
+        perf model synth pnr selftest-coverage fault-tools clean
 
 all: lint elab test
 
@@ -65,6 +65,18 @@ include dv/dv.mk
 model:
 	@mkdir -p $(BUILD)/model
 	scripts/run_models.sh $(BUILD)/model
+
+# Stuck-at coverage of the checkers under the self-test patterns
+KYUPY_VERSION := 0.0.6
+
+fault-tools:
+	@python3 -c 'import kyupy' 2>/dev/null || \
+	  { echo "fault: installing kyupy $(KYUPY_VERSION)"; \
+	    python3 -m pip install --quiet kyupy==$(KYUPY_VERSION); }
+
+selftest-coverage: fault-tools
+	@mkdir -p $(BUILD)/fault
+	scripts/selftest_coverage.sh $(BUILD)/fault
 
 # Synthesis and layout (outside CI)
 synth:

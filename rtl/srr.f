@@ -3,10 +3,12 @@ rtl/srr_pkg.sv
 rtl/srr_hsiao_pkg.sv
 rtl/srr_apb_counter.sv
 rtl/srr_apb_regs.sv
+rtl/srr_apb_selftest.sv
 rtl/srr_checkpoint.sv
 rtl/srr_checkpoint_file.sv
 rtl/srr_checkpoint_stream.sv
 rtl/srr_clock_gate.sv
+rtl/srr_commit_compare.sv
 rtl/srr_commit_if.sv
 rtl/srr_commit_pending_queue.sv
 rtl/srr_core_port.sv

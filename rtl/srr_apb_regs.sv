@@ -17,6 +17,10 @@ module srr_apb_regs
     input  logic                                 seq_apb_error_context_i,
     input  logic            [OccupancyWidth-1:0] journal_apb_occupancy_i,
     input  logic            [      NumCores-1:0] port_apb_full_stall_i,
+    output srr_selftest_t                        apb_selftest_o,
+    input  srr_st_verdict_t [ SelftestSlots-1:0] journal_apb_st_i,
+    input  srr_st_verdict_t [ SelftestSlots-1:0] checkpoint_apb_st_i,
+    input  logic                                 commit_apb_mismatch_i,
     output logic                                 irq_o
 );
 
@@ -47,8 +51,8 @@ module srr_apb_regs
   localparam offset_t OffsetStCFlip = 12'h114;
   localparam offset_t OffsetStCmpPattern = 12'h118;
   localparam offset_t OffsetStCmpFlip = 12'h11C;
-  localparam offset_t OffsetStResultFirst = 12'h140;
-  localparam offset_t OffsetStResultLast = 12'h180;
+  localparam offset_t OffsetStJResultFirst = 12'h140;
+  localparam offset_t OffsetStCmpResult = 12'h180;
   localparam offset_t OffsetPeakOccupancy = 12'h294;
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5352_0100;
@@ -174,6 +178,9 @@ module srr_apb_regs
   logic             [                 15:0]                            st_checkpoint_flip_q;
   srr_word_t                                                           st_compare_pattern_q;
   logic             [                  8:0]                            st_compare_flip_q;
+  srr_st_verdict_t  [    SelftestSlots-1:0]                            st_journal_result;
+  srr_st_verdict_t  [    SelftestSlots-1:0]                            st_checkpoint_result;
+  logic                                                                st_compare_mismatch;
 
   // Counters
   logic             [      NumCounters-1:0]                            counter_hit;
@@ -231,9 +238,9 @@ module srr_apb_regs
       end else begin
         read_data = {region_q[address[4:3]].base, 12'h000};
       end
-    end else if (address >= OffsetStResultFirst && address <= OffsetStResultLast) begin
-      // Result registers read zero until the checkers report into them
-      read_data = '0;
+    end else if (address >= OffsetStJResultFirst && address < OffsetStCmpResult) begin
+      read_data = address[5] ? result_word(st_checkpoint_result[address[4:2]]) :
+          result_word(st_journal_result[address[4:2]]);
     end else begin
       unique case (address)
         OffsetId: read_data = IdValue;
@@ -325,6 +332,7 @@ module srr_apb_regs
           read_data   = DataWidth'(st_compare_flip_q);
           write_legal = write_data[7:0] < 8'(CommitRecordWidth);
         end
+        OffsetStCmpResult: read_data[0] = st_compare_mismatch;
         OffsetPeakOccupancy: begin
           read_data   = DataWidth'(peak_occupancy_q);
           write_legal = 1'b1;
@@ -470,6 +478,26 @@ module srr_apb_regs
     end
   end
 
+  // Self-test words toward the checkers and their captured verdicts
+  srr_apb_selftest u_selftest (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .selftest_i          (selftest_q),
+      .journal_pattern_i   (st_journal_pattern_q),
+      .journal_flip_i      (st_journal_flip_q),
+      .checkpoint_pattern_i(st_checkpoint_pattern_q),
+      .checkpoint_flip_i   (st_checkpoint_flip_q),
+      .compare_pattern_i   (st_compare_pattern_q),
+      .compare_flip_i      (st_compare_flip_q),
+      .selftest_o          (apb_selftest_o),
+      .journal_result_i    (journal_apb_st_i),
+      .checkpoint_result_i (checkpoint_apb_st_i),
+      .compare_mismatch_i  (commit_apb_mismatch_i),
+      .journal_result_o    (st_journal_result),
+      .checkpoint_result_o (st_checkpoint_result),
+      .compare_mismatch_o  (st_compare_mismatch)
+  );
+
   // Error log
   assign log_clear = write_now && address == OffsetErrInfo && write_data[31];
 
@@ -583,6 +611,14 @@ module srr_apb_regs
       peak_occupancy_q <= journal_apb_occupancy_i;
     end
   end
+
+  // Lay out a self-test result register
+  function automatic srr_word_t result_word(srr_st_verdict_t result);
+    result_word = '0;
+    result_word[1:0] = result.ecc_class;
+    result_word[2] = result.data_match;
+    result_word[15:8] = result.syndrome;
+  endfunction
 
   // Inputs read only by software or reserved for later use
   logic unused_inputs;

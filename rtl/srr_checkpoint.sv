@@ -3,17 +3,19 @@
 module srr_checkpoint
   import srr_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  srr_config_t                         cfg_i,
-    input  srr_commit_t       [   NumCores-1:0] commit_aligned_i,
-    input  logic              [   NumCores-1:0] seq_checkpoint_vp_i,
-    input  logic              [   NumCores-1:0] seq_checkpoint_discard_i,
-    input  logic              [NumContexts-1:0] seq_checkpoint_restore_i,
-    input  logic                                seq_checkpoint_boot_i,
-    output srr_restore_beat_t [   NumCores-1:0] checkpoint_core_beat_o,
-    output logic              [NumContexts-1:0] checkpoint_seq_restore_done_o,
-    output srr_error_t        [NumContexts-1:0] checkpoint_seq_error_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  srr_config_t                               cfg_i,
+    input  srr_commit_t        [   NumCores-1:0]      commit_aligned_i,
+    input  logic               [   NumCores-1:0]      seq_checkpoint_vp_i,
+    input  logic               [   NumCores-1:0]      seq_checkpoint_discard_i,
+    input  logic               [NumContexts-1:0]      seq_checkpoint_restore_i,
+    input  logic                                      seq_checkpoint_boot_i,
+    output srr_restore_beat_t  [   NumCores-1:0]      checkpoint_core_beat_o,
+    output logic               [NumContexts-1:0]      checkpoint_seq_restore_done_o,
+    output srr_error_t         [NumContexts-1:0]      checkpoint_seq_error_o,
+    input  srr_st_checkpoint_t                        apb_checkpoint_selftest_i,
+    output srr_st_verdict_t    [   NumCores-1:0][1:0] checkpoint_apb_selftest_o
 );
 
   localparam int unsigned PairWidth = $clog2(RestoreBeats);
@@ -160,7 +162,9 @@ module srr_checkpoint
         .writeback_pair_o (stream_writeback_pair[file]),
         .writeback_slot_o (stream_writeback_slot[file]),
         .writeback_code_o (stream_writeback_code[file]),
-        .error_o          (stream_error[file])
+        .error_o          (stream_error[file]),
+        .selftest_i       (apb_checkpoint_selftest_i),
+        .selftest_result_o(checkpoint_apb_selftest_o[file])
     );
   end
 

@@ -5,29 +5,31 @@ module srr_checkpoint_stream
 #(
     parameter logic FileIndex = 1'b0
 ) (
-    input  logic                                                            clk_i,
-    input  logic                                                            rst_ni,
-    input  logic                                                            start_i,
-    input  logic                                                            scrub_enable_i,
-    input  logic       [     CheckpointWords-1:0]                           select_i,
-    input  logic       [     CheckpointWords-1:0]                           dirty_i,
-    input  logic       [     CheckpointWords-1:0][                     1:0] slot_write_i,
-    output logic       [                     1:0][$clog2(RestoreBeats)-1:0] read_pair_o,
-    output logic       [                     1:0]                           read_slot_o,
-    input  logic       [                     1:0][ CheckpointCodeWidth-1:0] read_code_i,
-    output logic                                                            active_o,
-    output logic                                                            beat_valid_o,
-    output logic       [$clog2(RestoreBeats)-1:0]                           beat_pair_o,
-    output srr_word_t  [                     1:0]                           beat_value_o,
-    output logic       [                     1:0]                           beat_copy_valid_o,
-    output logic       [                     1:0][ CheckpointCodeWidth-1:0] beat_code_o,
-    output logic                                                            restart_o,
-    output srr_addr_t                                                       restart_pc_o,
-    output logic       [                     1:0]                           writeback_valid_o,
-    output logic       [                     1:0][$clog2(RestoreBeats)-1:0] writeback_pair_o,
-    output logic       [                     1:0]                           writeback_slot_o,
-    output logic       [                     1:0][ CheckpointCodeWidth-1:0] writeback_code_o,
-    output srr_error_t                                                      error_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic scrub_enable_i,
+    input logic [CheckpointWords-1:0] select_i,
+    input logic [CheckpointWords-1:0] dirty_i,
+    input logic [CheckpointWords-1:0][1:0] slot_write_i,
+    output logic [1:0][$clog2(RestoreBeats)-1:0] read_pair_o,
+    output logic [1:0] read_slot_o,
+    input logic [1:0][CheckpointCodeWidth-1:0] read_code_i,
+    output logic active_o,
+    output logic beat_valid_o,
+    output logic [$clog2(RestoreBeats)-1:0] beat_pair_o,
+    output srr_word_t [1:0] beat_value_o,
+    output logic [1:0] beat_copy_valid_o,
+    output logic [1:0][CheckpointCodeWidth-1:0] beat_code_o,
+    output logic restart_o,
+    output srr_addr_t restart_pc_o,
+    output logic [1:0] writeback_valid_o,
+    output logic [1:0][$clog2(RestoreBeats)-1:0] writeback_pair_o,
+    output logic [1:0] writeback_slot_o,
+    output logic [1:0][CheckpointCodeWidth-1:0] writeback_code_o,
+    output srr_error_t error_o,
+    input srr_st_checkpoint_t selftest_i,
+    output srr_st_verdict_t [1:0] selftest_result_o
 );
 
   localparam int unsigned PairWidth = $clog2(RestoreBeats);
@@ -130,9 +132,10 @@ module srr_checkpoint_stream
     end
   end
 
-  // The code words are data and need no reset
+  // The code words are data and need no reset. The self-test word enters ahead of the register,
+  // to keep its mux off the decoder path.
   always_ff @(posedge clk_i) begin
-    decode_code_q <= read_code_i;
+    decode_code_q <= selftest_i.enable ? {2{selftest_i.code}} : read_code_i;
   end
 
   // Decode both words
@@ -154,8 +157,15 @@ module srr_checkpoint_stream
     assign decode_live_log[port] = !decode_live_checkpoint[port]
         && dirty_i[{decode_pair_q, 1'(port)}];
 
+    assign selftest_result_o[port] = '{
+            ecc_class: decode_class[port],
+            data_match: decode_info[port] == selftest_i.pattern,
+            syndrome: JournalCheckWidth'(decode_syndrome[port])
+        };
+
     assign restore_word[port] = decode_valid_q && decode_restore_q && !start_i;
     assign scrub_word_valid[port] = decode_valid_q && !decode_restore_q && !start_i
+        && !selftest_i.enable
         && decode_port_q[port] && !decode_stale_q[port]
         && (decode_live_checkpoint[port] || decode_live_log[port]);
 

@@ -13,6 +13,8 @@ module srr_commit_if
     input  logic              [   NumCores-1:0] store_valid_i,
     input  srr_store_record_t [   NumCores-1:0] store_i,
     input  logic              [NumContexts-1:0] seq_commit_squash_i,
+    input  srr_st_compare_t                     apb_commit_selftest_i,
+    output logic                                commit_apb_st_mismatch_o,
     output srr_commit_t       [   NumCores-1:0] commit_aligned_o,
     output logic              [NumContexts-1:0] commit_seq_pending_empty_o,
     output srr_error_t        [NumContexts-1:0] commit_seq_error_o,
@@ -39,6 +41,9 @@ module srr_commit_if
   srr_addr_t   [     NumCores-1:0] leading_pc;
   srr_commit_t [     NumCores-1:0] leading;
   logic                            commit_mismatch;
+  srr_commit_t                     compare_leader;
+  srr_commit_t                     compare_follower;
+  logic                            compare_differ;
 
   logic        [     NumCores-1:0] pending_check_error;
   logic        [     NumCores-1:0] pending_overflow;
@@ -154,9 +159,21 @@ module srr_commit_if
     leading[Follower].valid = core_commit_i[Follower].valid && !core_squash[Follower];
   end
 
-  assign commit_mismatch = lockstep && !core_squash[Leader] &&
-      ((leading[Leader].valid != leading[Follower].valid) ||
-       (leading[Leader].valid && (leading[Leader] != leading[Follower])));
+  // Feed the comparator the self-test records instead while self-test is on
+  assign compare_leader = apb_commit_selftest_i.enable ? apb_commit_selftest_i.leader :
+      leading[Leader];
+  assign compare_follower = apb_commit_selftest_i.enable ?
+      apb_commit_selftest_i.follower : leading[Follower];
+
+  srr_commit_compare u_compare (
+      .leader_i  (compare_leader),
+      .follower_i(compare_follower),
+      .differ_o  (compare_differ)
+  );
+
+  assign commit_mismatch = lockstep && !core_squash[Leader] && !apb_commit_selftest_i.enable &&
+      compare_differ;
+  assign commit_apb_st_mismatch_o = compare_differ;
 
   // Check stores against the pending-store queues
   for (genvar core = 0; core < NumCores; core++) begin : g_pending

@@ -33,7 +33,10 @@ module srr_drain
     output logic                                      drain_mem_b_ready_o,
     input  logic                                      seq_drain_stop_i,
     output logic              [ NumContexts-1:0]      drain_seq_idle_o,
-    output srr_error_t        [ NumContexts-1:0]      drain_seq_error_o
+    output srr_error_t        [ NumContexts-1:0]      drain_seq_error_o,
+    input  logic                                      apb_drain_selftest_enable_i,
+    input  srr_journal_info_t                         apb_drain_selftest_pattern_i,
+    output srr_st_verdict_t   [    NumBanks-1:0]      drain_apb_selftest_o
 );
 
   localparam int unsigned SlotIndexWidth = $clog2(JournalDepth);
@@ -243,12 +246,20 @@ module srr_drain
 
     assign decode_accept[bank] = journal_drain_read_data_valid_i[bank] &&
         read_pipe_code_q[bank].valid;
+
+    assign drain_apb_selftest_o[bank] = '{
+            ecc_class: decode_class[bank],
+            data_match: decode_info[bank] == apb_drain_selftest_pattern_i,
+            syndrome: decode_syndrome[bank]
+        };
     assign decode_index[bank] = read_pipe_code_q[bank].index;
     assign decode_changed[bank] =
         (decode_info[bank].word_addr != journal_drain_read_code_i[bank].info.word_addr) ||
         (decode_info[bank].device != journal_drain_read_code_i[bank].info.device);
-    assign decode_single[bank] = decode_accept[bank] && (decode_class[bank] == ECC_CORRECTED);
-    assign decode_double_bank[bank] = decode_accept[bank] && (decode_class[bank] == ECC_DOUBLE);
+    assign decode_single[bank] = decode_accept[bank] && !apb_drain_selftest_enable_i &&
+        (decode_class[bank] == ECC_CORRECTED);
+    assign decode_double_bank[bank] = decode_accept[bank] && !apb_drain_selftest_enable_i &&
+        (decode_class[bank] == ECC_DOUBLE);
 
     // Report a corrected or uncorrectable beat
     always_comb begin

@@ -40,7 +40,12 @@ module srr_forward
     // Sequencer
     input  logic       [NumContexts-1:0] seq_forward_squash_i,
     output logic       [NumContexts-1:0] forward_seq_decode_busy_o,
-    output srr_error_t [NumContexts-1:0] forward_seq_error_o
+    output srr_error_t [NumContexts-1:0] forward_seq_error_o,
+
+    // Self-test
+    input  logic                             apb_forward_selftest_enable_i,
+    input  srr_journal_info_t                apb_forward_selftest_pattern_i,
+    output srr_st_verdict_t   [NumBanks-1:0] forward_apb_selftest_o
 );
 
   localparam int unsigned NumLoads = NumCores * LoadsPerCore;
@@ -305,7 +310,10 @@ module srr_forward
         .decoded_load_o     (decoded_load[bank]),
         .decoded_newest_o   (decoded_newest[bank]),
         .decoded_data_o     (decoded_data[bank]),
-        .open_busy_o        (bank_open_busy[bank])
+        .open_busy_o        (bank_open_busy[bank]),
+        .selftest_enable_i  (apb_forward_selftest_enable_i),
+        .selftest_pattern_i (apb_forward_selftest_pattern_i),
+        .selftest_result_o  (forward_apb_selftest_o[bank])
     );
   end
 

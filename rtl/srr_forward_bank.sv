@@ -54,7 +54,12 @@ module srr_forward_bank
     output logic                      decoded_newest_o,
     output srr_word_t                 decoded_data_o,
 
-    output logic [NumContexts-1:0] open_busy_o
+    output logic [NumContexts-1:0] open_busy_o,
+
+    // Self-test
+    input  logic              selftest_enable_i,
+    input  srr_journal_info_t selftest_pattern_i,
+    output srr_st_verdict_t   selftest_result_o
 );
 
   typedef struct packed {
@@ -223,12 +228,18 @@ module srr_forward_bank
 
   assign decode_live = read_stage_q.valid & ~load_squash_i[read_stage_q.load];
 
-  assign verdict_valid_o = decode_live;
+  assign verdict_valid_o = decode_live & ~selftest_enable_i;
   assign verdict_context_o = load_context_i[read_stage_q.load];
   assign verdict_validated_o = read_stage_q.validated;
   assign verdict_class_o = ecc_class;
   assign verdict_word_addr_o = corrected_info.word_addr;
   assign verdict_syndrome_o = syndrome;
+
+  assign selftest_result_o = '{
+          ecc_class: ecc_class,
+          data_match: corrected_info == selftest_pattern_i,
+          syndrome: syndrome
+      };
 
   // Register the corrected word for the merge
   always_ff @(posedge clk_i or negedge rst_ni) begin

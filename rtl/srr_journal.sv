@@ -41,6 +41,8 @@ module srr_journal
     output logic              [   NumContexts-1:0]      journal_seq_watermark_o,
     output logic              [   NumContexts-1:0]      journal_seq_empty_o,
     output srr_error_t        [   NumContexts-1:0]      journal_seq_error_o,
+    input  srr_st_journal_t                             apb_journal_selftest_i,
+    output srr_st_verdict_t                             journal_apb_selftest_merge_o,
     output logic              [OccupancyWidth-1:0]      journal_apb_occupancy_o
 );
 
@@ -184,6 +186,8 @@ module srr_journal
   srr_ecc_class_e                                                 merge_ecc_class;
   srr_journal_info_t                                              merge_info;
   logic              [  JournalRamWidth-1:0]                      read_code;
+  srr_journal_info_t                                              merge_decode_info;
+  logic              [JournalCheckWidth-1:0]                      merge_decode_check;
   logic              [JournalCheckWidth-1:0]                      write_check;
   logic              [  JournalRamWidth-1:0]                      write_data;
 
@@ -564,17 +568,30 @@ module srr_journal
           data: merge_code_q[JournalRamWidth-1-:DataWidth]
       };
 
+  // Take the self-test word on the registered side, since the tag fields come from the stage
+  // register and not from the macro
+  assign merge_decode_info = apb_journal_selftest_i.enable ? apb_journal_selftest_i.code.info :
+      merge_stored_info;
+  assign merge_decode_check = apb_journal_selftest_i.enable ? apb_journal_selftest_i.code.check :
+      merge_code_q[JournalCheckWidth-1:0];
+
   srr_hsiao_dec #(
       .InfoWidth (JournalInfoWidth),
       .CheckWidth(JournalCheckWidth)
   ) u_merge_dec (
-      .info_i     (merge_stored_info),
-      .check_i    (merge_code_q[JournalCheckWidth-1:0]),
+      .info_i     (merge_decode_info),
+      .check_i    (merge_decode_check),
       .info_o     (merge_corrected_info),
       .check_o    (merge_corrected_check),
       .syndrome_o (merge_syndrome),
       .ecc_class_o(merge_ecc_class)
   );
+
+  assign journal_apb_selftest_merge_o = '{
+          ecc_class: merge_ecc_class,
+          data_match: merge_corrected_info == apb_journal_selftest_i.pattern,
+          syndrome: merge_syndrome
+      };
 
   always_comb begin
     merge_info = merge_q.info;
@@ -639,6 +656,8 @@ module srr_journal
         .insert_write_data_i      (write_data),
         .insert_write_grant_o     (bank_insert_write_grant[bank]),
         .tags_i                   (bank_tags[bank]),
+        .selftest_enable_i        (apb_journal_selftest_i.enable),
+        .selftest_code_i          (apb_journal_selftest_i.code),
         .forward_read_data_valid_o(journal_forward_read_data_valid_o[bank]),
         .drain_read_data_valid_o  (journal_drain_read_data_valid_o[bank]),
         .read_code_o              (bank_read_code[bank]),
@@ -726,7 +745,7 @@ module srr_journal
         error_d[ring].validated = 1'b1;
         error_d[ring].addr = {parity_word_addr[ring], 2'b00};
       end else if (merge_move && !merge_drop && (merge_q.ring == 1'(ring)) &&
-                   (merge_ecc_class != ECC_CLEAN)) begin
+                   (merge_ecc_class != ECC_CLEAN) && !apb_journal_selftest_i.enable) begin
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = (merge_ecc_class == ECC_CORRECTED) ? ERR_JOURNAL_SINGLE :
             ERR_JOURNAL_DOUBLE;

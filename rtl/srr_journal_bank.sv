@@ -23,6 +23,8 @@ module srr_journal_bank
     input  logic              [JournalRamWidth-1:0] insert_write_data_i,
     output logic                                    insert_write_grant_o,
     input  srr_tag_t          [           Rows-1:0] tags_i,
+    input  logic                                    selftest_enable_i,
+    input  srr_journal_code_t                       selftest_code_i,
     output logic                                    forward_read_data_valid_o,
     output logic                                    drain_read_data_valid_o,
     output srr_journal_code_t                       read_code_o,
@@ -138,9 +140,12 @@ module srr_journal_bank
   end
 
   // Register the code word. The address fields are taken a cycle after the grant, which is safe
-  // because only a write through this bank changes them.
+  // because only a write through this bank changes them. The self-test word enters here, ahead of
+  // the register, to keep its mux off the decoder path.
   always_ff @(posedge clk_i) begin
-    if (forward_read_q || drain_read_q) begin
+    if (selftest_enable_i) begin
+      read_code_q <= selftest_code_i;
+    end else if (forward_read_q || drain_read_q) begin
       read_code_q.info.word_addr <= tags_i[read_row_q].word_addr;
       read_code_q.info.mask <= tags_i[read_row_q].mask;
       read_code_q.info.device <= tags_i[read_row_q].device;

@@ -347,6 +347,46 @@ package srr_pkg;
     logic escalation;
   } srr_seq_events_t;
 
+  // Self-test result slots of each code
+  localparam int unsigned SelftestSlots = 8;
+  localparam int unsigned SelftestJournalForward = 0;
+  localparam int unsigned SelftestJournalDrain = 2;
+  localparam int unsigned SelftestJournalMerge = 4;
+  localparam int unsigned SelftestCheckpointFile = 0;
+
+  // Self-test words broadcast to the checkers of each code
+  typedef struct packed {
+    logic              enable;
+    srr_journal_code_t code;
+    srr_journal_info_t pattern;
+  } srr_st_journal_t;
+
+  // The code word is laid out as the checkpoint file stores it, check bits above the data
+  typedef struct packed {
+    logic                           enable;
+    logic [CheckpointCodeWidth-1:0] code;
+    srr_word_t                      pattern;
+  } srr_st_checkpoint_t;
+
+  typedef struct packed {
+    logic        enable;
+    srr_commit_t leader;
+    srr_commit_t follower;
+  } srr_st_compare_t;
+
+  typedef struct packed {
+    srr_st_journal_t    journal;
+    srr_st_checkpoint_t checkpoint;
+    srr_st_compare_t    compare;
+  } srr_selftest_t;
+
+  // Verdict of one decoder under self-test
+  typedef struct packed {
+    srr_ecc_class_e               ecc_class;
+    logic                         data_match;
+    logic [JournalCheckWidth-1:0] syndrome;
+  } srr_st_verdict_t;
+
   // Ring position to journal slot: lockstep uses every slot in order,
   // split gives ring p the slots of bank p
   function automatic srr_slot_t srr_ring_slot(srr_mode_e mode, logic ring, srr_slot_t position);

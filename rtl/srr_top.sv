@@ -140,6 +140,16 @@ module srr_top
   srr_error_t                                  seq_apb_error;
   logic                                        seq_apb_error_context;
 
+  // Checker self-test
+  srr_selftest_t                               apb_selftest;
+  srr_st_verdict_t   [      NumBanks-1:0]      forward_apb_selftest;
+  srr_st_verdict_t   [      NumBanks-1:0]      drain_apb_selftest;
+  srr_st_verdict_t                             journal_apb_selftest_merge;
+  srr_st_verdict_t   [      NumCores-1:0][1:0] checkpoint_apb_selftest;
+  srr_st_verdict_t   [ SelftestSlots-1:0]      journal_apb_selftest;
+  srr_st_verdict_t   [ SelftestSlots-1:0]      checkpoint_apb_selftest_slots;
+  logic                                        commit_apb_selftest_mismatch;
+
   // Reset synchronizer
   srr_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -207,7 +217,9 @@ module srr_top
       .commit_aligned_o           (commit_aligned),
       .commit_seq_pending_empty_o (commit_seq_pending_empty),
       .commit_seq_error_o         (commit_seq_error),
-      .commit_seq_system_retired_o(commit_seq_system_retired)
+      .commit_seq_system_retired_o(commit_seq_system_retired),
+      .apb_commit_selftest_i      (apb_selftest.compare),
+      .commit_apb_st_mismatch_o   (commit_apb_selftest_mismatch)
   );
 
   // Store journal
@@ -248,7 +260,9 @@ module srr_top
       .journal_seq_watermark_o          (journal_seq_watermark),
       .journal_seq_empty_o              (journal_seq_empty),
       .journal_seq_error_o              (journal_seq_error),
-      .journal_apb_occupancy_o          (journal_apb_occupancy)
+      .journal_apb_occupancy_o          (journal_apb_occupancy),
+      .apb_journal_selftest_i           (apb_selftest.journal),
+      .journal_apb_selftest_merge_o     (journal_apb_selftest_merge)
   );
 
   // Load forwarding
@@ -280,7 +294,10 @@ module srr_top
       .forward_port_load_rsp_o          (forward_port_load_rsp),
       .seq_forward_squash_i             (seq_forward_squash),
       .forward_seq_decode_busy_o        (forward_seq_decode_busy),
-      .forward_seq_error_o              (forward_seq_error)
+      .forward_seq_error_o              (forward_seq_error),
+      .apb_forward_selftest_enable_i    (apb_selftest.journal.enable),
+      .apb_forward_selftest_pattern_i   (apb_selftest.journal.pattern),
+      .forward_apb_selftest_o           (forward_apb_selftest)
   );
 
   // Drain engine
@@ -310,7 +327,10 @@ module srr_top
       .drain_mem_b_ready_o            (drain_mem_b_ready),
       .seq_drain_stop_i               (seq_drain_stop),
       .drain_seq_idle_o               (drain_seq_idle),
-      .drain_seq_error_o              (drain_seq_error)
+      .drain_seq_error_o              (drain_seq_error),
+      .apb_drain_selftest_enable_i    (apb_selftest.journal.enable),
+      .apb_drain_selftest_pattern_i   (apb_selftest.journal.pattern),
+      .drain_apb_selftest_o           (drain_apb_selftest)
   );
 
   // Memory port
@@ -348,7 +368,9 @@ module srr_top
       .seq_checkpoint_boot_i        (seq_checkpoint_boot),
       .checkpoint_core_beat_o       (checkpoint_core_beat),
       .checkpoint_seq_restore_done_o(checkpoint_seq_restore_done),
-      .checkpoint_seq_error_o       (checkpoint_seq_error)
+      .checkpoint_seq_error_o       (checkpoint_seq_error),
+      .apb_checkpoint_selftest_i    (apb_selftest.checkpoint),
+      .checkpoint_apb_selftest_o    (checkpoint_apb_selftest)
   );
 
   // Recovery sequencer
@@ -416,8 +438,29 @@ module srr_top
       .seq_apb_error_context_i(seq_apb_error_context),
       .journal_apb_occupancy_i(journal_apb_occupancy),
       .port_apb_full_stall_i  (port_apb_full_stall),
+      .apb_selftest_o         (apb_selftest),
+      .journal_apb_st_i       (journal_apb_selftest),
+      .checkpoint_apb_st_i    (checkpoint_apb_selftest_slots),
+      .commit_apb_mismatch_i  (commit_apb_selftest_mismatch),
       .irq_o                  (irq_o)
   );
+
+  // Gather the self-test verdicts into their result slots; tag repair has no decoder yet
+  always_comb begin
+    journal_apb_selftest = '0;
+    checkpoint_apb_selftest_slots = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      journal_apb_selftest[SelftestJournalForward+bank] = forward_apb_selftest[bank];
+      journal_apb_selftest[SelftestJournalDrain+bank]   = drain_apb_selftest[bank];
+    end
+    journal_apb_selftest[SelftestJournalMerge] = journal_apb_selftest_merge;
+    for (int file = 0; file < NumCores; file++) begin
+      for (int port = 0; port < 2; port++) begin
+        checkpoint_apb_selftest_slots[SelftestCheckpointFile+2*file+port] =
+            checkpoint_apb_selftest[file][port];
+      end
+    end
+  end
 
   // Restore ports
   for (genvar core = 0; core < NumCores; core++) begin : g_restore

@@ -1,0 +1,141 @@
+// Checker self-test words and results
+
+module srr_apb_selftest
+  import srr_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  selftest_i,
+    input  srr_journal_info_t                     journal_pattern_i,
+    input  logic              [             15:0] journal_flip_i,
+    input  srr_word_t                             checkpoint_pattern_i,
+    input  logic              [             15:0] checkpoint_flip_i,
+    input  srr_word_t                             compare_pattern_i,
+    input  logic              [              8:0] compare_flip_i,
+    output srr_selftest_t                         selftest_o,
+    input  srr_st_verdict_t   [SelftestSlots-1:0] journal_result_i,
+    input  srr_st_verdict_t   [SelftestSlots-1:0] checkpoint_result_i,
+    input  logic                                  compare_mismatch_i,
+    output srr_st_verdict_t   [SelftestSlots-1:0] journal_result_o,
+    output srr_st_verdict_t   [SelftestSlots-1:0] checkpoint_result_o,
+    output logic                                  compare_mismatch_o
+);
+
+  localparam int unsigned RecordWidth = $bits(srr_commit_t);
+
+  typedef logic [JournalCodeWidth-1:0] journal_word_t;
+  typedef logic [CheckpointCodeWidth-1:0] checkpoint_word_t;
+  typedef logic [RecordWidth-1:0] record_t;
+
+  logic             [   JournalCheckWidth-1:0] journal_check;
+  journal_word_t                               journal_flips;
+  journal_word_t                               journal_word_d;
+  journal_word_t                               journal_word_q;
+  logic             [CheckpointCheckWidth-1:0] checkpoint_check;
+  checkpoint_word_t                            checkpoint_flips;
+  checkpoint_word_t                            checkpoint_word;
+  checkpoint_word_t                            checkpoint_word_d;
+  checkpoint_word_t                            checkpoint_word_q;
+  logic                                        enable_q;
+  record_t                                     compare_record;
+  record_t                                     compare_flips;
+
+  srr_st_verdict_t  [       SelftestSlots-1:0] journal_result_q;
+  srr_st_verdict_t  [       SelftestSlots-1:0] checkpoint_result_q;
+  logic                                        compare_mismatch_q;
+
+  // Encode both patterns
+  srr_hsiao_enc #(
+      .InfoWidth (JournalInfoWidth),
+      .CheckWidth(JournalCheckWidth)
+  ) u_journal_enc (
+      .info_i (journal_pattern_i),
+      .check_o(journal_check)
+  );
+
+  srr_hsiao_enc #(
+      .InfoWidth (DataWidth),
+      .CheckWidth(CheckpointCheckWidth)
+  ) u_checkpoint_enc (
+      .info_i (checkpoint_pattern_i),
+      .check_o(checkpoint_check)
+  );
+
+  // Flip the chosen code-word bits; two equal positions cancel
+  always_comb begin
+    journal_flips = '0;
+    journal_flips[journal_flip_i[6:0]] = journal_flip_i[7];
+    journal_flips[journal_flip_i[14:8]] ^= journal_flip_i[15];
+    checkpoint_flips = '0;
+    checkpoint_flips[checkpoint_flip_i[5:0]] = checkpoint_flip_i[7];
+    checkpoint_flips[checkpoint_flip_i[13:8]] ^= checkpoint_flip_i[15];
+  end
+
+  assign journal_word_d = {journal_pattern_i, journal_check} ^ journal_flips;
+  assign checkpoint_word = {checkpoint_pattern_i, checkpoint_check} ^ checkpoint_flips;
+
+  // Move the checkpoint check bits above the data, as the checkpoint file stores them
+  assign checkpoint_word_d = {
+    checkpoint_word[CheckpointCheckWidth-1:0],
+    checkpoint_word[CheckpointCodeWidth-1:CheckpointCheckWidth]
+  };
+
+  // Register the code words so that the broadcast leaves flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= selftest_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (selftest_i) begin
+      journal_word_q <= journal_word_d;
+      checkpoint_word_q <= checkpoint_word_d;
+    end
+  end
+
+  // Repeat the comparator pattern over the commit record
+  always_comb begin
+    for (int unsigned index = 0; index < RecordWidth; index++) begin
+      compare_record[index] = compare_pattern_i[index%DataWidth];
+    end
+    compare_flips = '0;
+    compare_flips[compare_flip_i[7:0]] = compare_flip_i[8];
+  end
+
+  always_comb begin
+    selftest_o.journal.enable = enable_q;
+    selftest_o.journal.code = journal_word_q;
+    selftest_o.journal.pattern = journal_pattern_i;
+    selftest_o.checkpoint.enable = enable_q;
+    selftest_o.checkpoint.code = checkpoint_word_q;
+    selftest_o.checkpoint.pattern = checkpoint_pattern_i;
+    selftest_o.compare.enable = enable_q;
+    selftest_o.compare.leader = compare_record;
+    selftest_o.compare.follower = compare_record ^ compare_flips;
+  end
+
+  // Capture the verdicts while self-test is on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      journal_result_q <= '0;
+      checkpoint_result_q <= '0;
+      compare_mismatch_q <= 1'b0;
+    end else if (selftest_i) begin
+      journal_result_q <= journal_result_i;
+      checkpoint_result_q <= checkpoint_result_i;
+      compare_mismatch_q <= compare_mismatch_i;
+    end
+  end
+
+  assign journal_result_o = journal_result_q;
+  assign checkpoint_result_o = checkpoint_result_q;
+  assign compare_mismatch_o = compare_mismatch_q;
+
+  // Bits 14 and 6 of the checkpoint flips are reserved and stored as 0
+  logic unused_flip_bits;
+  assign unused_flip_bits = ^{checkpoint_flip_i[14], checkpoint_flip_i[6]};
+
+endmodule
