@@ -66,17 +66,37 @@ model:
 	@mkdir -p $(BUILD)/model
 	scripts/run_models.sh $(BUILD)/model
 
-# Stuck-at coverage of the checkers under the self-test patterns
+# Stuck-at coverage of the checkers under the self-test patterns. kyupy 0.0.6 needs Python 3.12
+# or later, so it goes into a virtual environment of its own.
 KYUPY_VERSION := 0.0.6
+FAULT_PYTHON  ?= python3.13
+FAULT_VENV    := $(BUILD)/fault/venv
 
-fault-tools:
-	@python3 -c 'import kyupy' 2>/dev/null || \
-	  { echo "fault: installing kyupy $(KYUPY_VERSION)"; \
-	    python3 -m pip install --quiet kyupy==$(KYUPY_VERSION); }
+fault-tools: $(FAULT_VENV)/kyupy-$(KYUPY_VERSION)
+
+$(FAULT_VENV)/kyupy-$(KYUPY_VERSION):
+	@echo "fault: installing kyupy $(KYUPY_VERSION) into $(FAULT_VENV)"
+	$(FAULT_PYTHON) -m venv $(FAULT_VENV)
+	$(FAULT_VENV)/bin/pip install --quiet kyupy==$(KYUPY_VERSION)
+	touch $@
+
+FAULT_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_dec.sv rtl/srr_commit_compare.sv \
+             dv/fault/srr_fault_checkers.sv
 
 selftest-coverage: fault-tools
 	@mkdir -p $(BUILD)/fault
-	scripts/selftest_coverage.sh $(BUILD)/fault
+	@echo "fault: synthesizing the decoders and the comparator with Yosys"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/fault/yosys.log -p " \
+	  read_slang -G NumJournal=1 -G NumCheckpoint=1 --top srr_fault_checkers $(FAULT_SRC); \
+	  synth -flatten -top srr_fault_checkers; \
+	  abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; \
+	  opt_clean -purge; \
+	  techmap -map dv/fault/kyupy_cells.v; \
+	  opt_clean -purge; \
+	  write_verilog -noattr -noexpr $(BUILD)/fault/checkers.v"
+	@echo "fault: stuck-at simulation of the self-test patterns with kyupy"
+	set -o pipefail; $(FAULT_VENV)/bin/python dv/fault/selftest_coverage.py \
+	  $(BUILD)/fault/checkers.v dv/tests/cases/selftest_patterns.txt | tee $(BUILD)/fault/coverage.log
 
 # Synthesis and layout (outside CI)
 synth:

@@ -36,7 +36,7 @@ DV_VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --top-module srr_
 
 .PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
 
-dv-programs: $(DV_OUTPUTS)
+dv-programs: $(DV_OUTPUTS) $(DV_CASES)/selftest_patterns.txt
 
 dv-golden: $(DV_GOLDEN)
 
@@ -54,6 +54,11 @@ $(DV_CASES)/%_$(1).elf: $(DV_CASE_DIR)/%.S $(DV_CASE_DIR)/crt0.S $(DV_CASE_DIR)/
 	  -o $$@ $(DV_CASE_DIR)/crt0.S $$<
 endef
 $(foreach window,0 1,$(eval $(call DV_WINDOW_RULES,$(window))))
+
+# Self-test pattern list, read by the registers test from the run folder
+$(DV_CASES)/selftest_patterns.txt: $(DV_CASE_DIR)/selftest_patterns.txt
+	@mkdir -p $(DV_CASES)
+	cp $< $@
 
 $(DV_CASES)/%.hex: $(DV_CASES)/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog $< $@

@@ -160,13 +160,14 @@
 /* Self-test result slots */
 #define SRR_ST_J_SLOT_FORWARD_BANK0  0u
 #define SRR_ST_J_SLOT_FORWARD_BANK1  1u
-#define SRR_ST_J_SLOT_DRAIN          2u
-#define SRR_ST_J_SLOT_MERGE          3u
-#define SRR_ST_J_SLOT_TAG_REPAIR     4u
-#define SRR_ST_C_SLOT_RESTORE_A      0u
-#define SRR_ST_C_SLOT_RESTORE_B      1u
-#define SRR_ST_C_SLOT_SCRUB_FILE0    2u
-#define SRR_ST_C_SLOT_SCRUB_FILE1    3u
+#define SRR_ST_J_SLOT_DRAIN_BANK0    2u
+#define SRR_ST_J_SLOT_DRAIN_BANK1    3u
+#define SRR_ST_J_SLOT_MERGE          4u
+#define SRR_ST_J_SLOT_TAG_REPAIR     5u
+#define SRR_ST_C_SLOT_FILE0_WORD_A   0u
+#define SRR_ST_C_SLOT_FILE0_WORD_B   1u
+#define SRR_ST_C_SLOT_FILE1_WORD_A   2u
+#define SRR_ST_C_SLOT_FILE1_WORD_B   3u
 
 /* VP triggers, the index of SRR_CNT_VP_OFFSET */
 #define SRR_VP_INTERVAL   0u

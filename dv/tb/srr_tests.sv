@@ -921,78 +921,221 @@ module srr_tests;
     expect_register(RegErrCount, 32'h0, 32'hFFFF_FFFF, "no error counted");
   endtask
 
-  // Self-test of the decoders and the comparator, before START
+  // Self-test reference: Hsiao code on the H matrix columns, code-word positions counted from the
+  // check bits up as in the flip registers
+  localparam int unsigned StJournalCheck = 8;
+  localparam int unsigned StJournalInfo = 67;
+  localparam int unsigned StCheckpointCheck = 7;
+  localparam int unsigned StCheckpointInfo = 32;
+  localparam int unsigned StRecordBits = 204;
+  localparam int unsigned StJournalSlots = 5;
+  localparam int unsigned StCheckpointSlots = 4;
+
+  typedef logic [StJournalInfo+StJournalCheck-1:0] st_code_t;
+
+  function automatic logic [7:0] st_column(input bit journal, input int unsigned position);
+    int unsigned check_width;
+    check_width = journal ? StJournalCheck : StCheckpointCheck;
+    if (position < check_width) begin
+      return 8'(1) << position;
+    end
+    if (journal) begin
+      return srr_hsiao_pkg::HsiaoJournalColumns[position-check_width];
+    end
+    return 8'(srr_hsiao_pkg::HsiaoCheckpointColumns[position-check_width]);
+  endfunction
+
+  // Expected result register of one decoder for an info word and its flipped positions
+  function automatic logic [31:0] st_expect(input bit journal, input st_code_t info,
+                                            input st_code_t flips);
+    int unsigned check_width;
+    int unsigned width;
+    st_code_t word;
+    st_code_t corrected;
+    logic [7:0] syndrome;
+    logic [1:0] ecc_class;
+    check_width = journal ? StJournalCheck : StCheckpointCheck;
+    width = check_width + (journal ? StJournalInfo : StCheckpointInfo);
+
+    // Encode, flip, and take the syndrome of the received word
+    word = info << check_width;
+    for (int unsigned position = check_width; position < width; position++) begin
+      if (word[position]) word ^= st_code_t'(st_column(journal, position));
+    end
+    word ^= flips;
+    syndrome = '0;
+    for (int unsigned position = 0; position < width; position++) begin
+      if (word[position]) syndrome ^= st_column(journal, position);
+    end
+
+    // Correct the bit whose column equals the syndrome, if any
+    corrected = word;
+    ecc_class = (syndrome == 0) ? 2'd0 : 2'd2;
+    for (int unsigned position = 0; position < width && syndrome != 0; position++) begin
+      if (st_column(journal, position) == syndrome) begin
+        corrected[position] = ~corrected[position];
+        ecc_class = 2'd1;
+      end
+    end
+    return {16'h0, syndrome, 5'h0, (corrected >> check_width) == info, ecc_class};
+  endfunction
+
+  function automatic int unsigned st_position(input string field, inout st_code_t flips);
+    if (field != "-") begin
+      flips ^= st_code_t'(1) << field.atoi();
+      return 32'h80 | field.atoi();
+    end
+    return 0;
+  endfunction
+
+  // Self-test of the decoders and the comparator before START, from the pattern list
   task automatic test_selftest();
+    int fd;
+    string path;
+    string line;
+    string kind;
+    string first;
+    string second;
+    logic [31:0] words[3];
     logic [31:0] value;
-    int unsigned journal_slots;
-    int unsigned checkpoint_slots;
-    journal_slots = 5;
-    checkpoint_slots = 4;
-    note("registers: self-test of the Hsiao decoders and the comparator");
+    logic [31:0] journal_expect;
+    logic [31:0] checkpoint_expect;
+    logic compare_expect;
+    logic [StRecordBits-1:0] leader;
+    logic [StRecordBits-1:0] follower;
+    st_code_t flips;
+    int unsigned fields;
+    int unsigned patterns;
+    int unsigned failures;
+    if (!$value$plusargs("selftest_patterns=%s", path)) path = "selftest_patterns.txt";
+    note($sformatf("selftest: patterns from %s", path));
     expect_write_okay(RegCtrl, CtrlSelftest, "SELFTEST on");
     expect_write_error(RegCommand, CommandStart, "START during self-test");
-    expect_write_okay(RegStJPattern0, 32'h1234_5678, "ST_J_PATTERN0");
-    expect_write_okay(RegStJPattern1, 32'h9ABC_DEF0, "ST_J_PATTERN1");
-    expect_write_okay(RegStJPattern2, 32'h5, "ST_J_PATTERN2");
-    expect_write_okay(RegStCPattern, 32'h0F0F_A5A5, "ST_C_PATTERN");
-    expect_write_okay(RegStCmpPattern, 32'hDEAD_BEEF, "ST_CMP_PATTERN");
 
-    // Clean words
-    expect_write_okay(RegStJFlip, 32'h0, "ST_J_FLIP clean");
-    expect_write_okay(RegStCFlip, 32'h0, "ST_C_FLIP clean");
-    expect_write_okay(RegStCmpFlip, 32'h0, "ST_CMP_FLIP clean");
-    srr_tb_top.wait_cycles(4);
-    for (int slot = 0; slot < 8; slot++) begin
-      read_register(12'(RegStJResult0 + 4 * slot), value);
-      if (slot < int'(journal_slots)) begin
-        check(value[1:0] == 2'd0 && value[2] && value[15:8] == 0, $sformatf(
-              "selftest: clean journal word, slot %0d reads %08x", slot, value));
+    // Start from the all-zero words, as the registers leave reset
+    journal_expect = st_expect(1'b1, '0, '0);
+    checkpoint_expect = st_expect(1'b0, '0, '0);
+    compare_expect = 1'b0;
+    patterns = 0;
+    failures = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      srr_tb_top.error($sformatf("selftest: cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      flips  = '0;
+      kind   = "";
+      fields = $sscanf(line, "%s", kind);
+      if (kind == "journal") begin
+        fields =
+            $sscanf(line, "%s %h %h %h %s %s", kind, words[2], words[1], words[0], first, second);
+        check(fields == 6, $sformatf("selftest: cannot parse '%s'", line));
+        value = st_position(first, flips) | (st_position(second, flips) << 8);
+        srr_tb_top.reg_write(RegStJPattern0, words[0]);
+        srr_tb_top.reg_write(RegStJPattern1, words[1]);
+        srr_tb_top.reg_write(RegStJPattern2, words[2]);
+        srr_tb_top.reg_write(RegStJFlip, value);
+        journal_expect = st_expect(1'b1, st_code_t'({words[2][2:0], words[1], words[0]}), flips);
+      end else if (kind == "checkpoint") begin
+        fields = $sscanf(line, "%s %h %s %s", kind, words[0], first, second);
+        check(fields == 4, $sformatf("selftest: cannot parse '%s'", line));
+        value = st_position(first, flips) | (st_position(second, flips) << 8);
+        srr_tb_top.reg_write(RegStCPattern, words[0]);
+        srr_tb_top.reg_write(RegStCFlip, value);
+        checkpoint_expect = st_expect(1'b0, st_code_t'(words[0]), flips);
+      end else if (kind == "compare") begin
+        fields = $sscanf(line, "%s %h %s", kind, words[0], first);
+        check(fields == 3, $sformatf("selftest: cannot parse '%s'", line));
+        for (int unsigned index = 0; index < StRecordBits; index++) begin
+          leader[index] = words[0][index%32];
+        end
+        follower = leader;
+        value = 0;
+        if (first != "-") begin
+          follower[first.atoi()] = ~follower[first.atoi()];
+          value = 32'h100 | first.atoi();
+        end
+        srr_tb_top.reg_write(RegStCmpPattern, words[0]);
+        srr_tb_top.reg_write(RegStCmpFlip, value);
+
+        // The record's top bit is its valid flag, and a record that is not valid has no payload
+        compare_expect = (leader[StRecordBits-1] != follower[StRecordBits-1]) ||
+            (leader[StRecordBits-1] && leader != follower);
+      end else begin
+        srr_tb_top.error($sformatf("selftest: unknown pattern '%s'", line));
+        continue;
       end
-      read_register(12'(RegStCResult0 + 4 * slot), value);
-      if (slot < int'(checkpoint_slots)) begin
-        check(value[1:0] == 2'd0 && value[2] && value[14:8] == 0, $sformatf(
-              "selftest: clean checkpoint word, slot %0d reads %08x", slot, value));
+      patterns++;
+
+      // Read every result slot against the reference
+      srr_tb_top.wait_cycles(4);
+      for (int unsigned slot = 0; slot < 8; slot++) begin
+        read_register(12'(RegStJResult0 + 4 * slot), value);
+        if (value != ((slot < StJournalSlots) ? journal_expect : 32'h0)) begin
+          failures++;
+          if (failures <= 20)
+            srr_tb_top.error($sformatf(
+                             "selftest: '%s': ST_J_RESULT%0d reads %08x, expected %08x",
+                             line.substr(
+                                 0, line.len() - 2
+                             ),
+                             slot,
+                             value,
+                             (slot < StJournalSlots) ? journal_expect : 32'h0
+                             ));
+        end
+        read_register(12'(RegStCResult0 + 4 * slot), value);
+        if (value != ((slot < StCheckpointSlots) ? checkpoint_expect : 32'h0)) begin
+          failures++;
+          if (failures <= 20)
+            srr_tb_top.error($sformatf(
+                             "selftest: '%s': ST_C_RESULT%0d reads %08x, expected %08x",
+                             line.substr(
+                                 0, line.len() - 2
+                             ),
+                             slot,
+                             value,
+                             (slot < StCheckpointSlots) ? checkpoint_expect : 32'h0
+                             ));
+        end
       end
+      read_register(RegStCmpResult, value);
+      if (value != 32'(compare_expect)) begin
+        failures++;
+        if (failures <= 20)
+          srr_tb_top.error($sformatf(
+                           "selftest: '%s': ST_CMP_RESULT reads %08x, expected %0d",
+                           line.substr(
+                               0, line.len() - 2
+                           ),
+                           value,
+                           compare_expect
+                           ));
+      end
+      if (patterns % 200 == 0) note($sformatf("selftest: %0d patterns checked", patterns));
     end
-    expect_register(RegStCmpResult, 32'h0, 32'h1, "comparator with equal records");
+    $fclose(fd);
+    check(patterns > 0, "selftest: the pattern list is empty");
+    check(failures == 0, $sformatf("selftest: %0d result mismatches", failures));
+    note($sformatf("selftest: %0d patterns checked, %0d mismatches", patterns, failures));
 
-    // One flipped bit is corrected, two are detected
-    expect_write_okay(RegStJFlip, 32'h0000_0080 | 32'd40, "ST_J_FLIP one bit");
-    expect_write_okay(RegStCFlip, 32'h0000_0080 | 32'd3, "ST_C_FLIP one bit");
-    expect_write_okay(RegStCmpFlip, 32'h0000_0100 | 32'd77, "ST_CMP_FLIP one bit");
-    srr_tb_top.wait_cycles(4);
-    for (int slot = 0; slot < int'(journal_slots); slot++) begin
-      read_register(12'(RegStJResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd1 && value[2] && value[15:8] != 0, $sformatf(
-            "selftest: journal word with one flip, slot %0d reads %08x", slot, value));
-    end
-    for (int slot = 0; slot < int'(checkpoint_slots); slot++) begin
-      read_register(12'(RegStCResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd1 && value[2] && value[14:8] != 0, $sformatf(
-            "selftest: checkpoint word with one flip, slot %0d reads %08x", slot, value));
-    end
-    expect_register(RegStCmpResult, 32'h1, 32'h1, "comparator with one bit flipped");
-    expect_write_okay(RegStJFlip, 32'h0000_8080 | (32'd70 << 8) | 32'd2, "ST_J_FLIP two bits");
-    expect_write_okay(RegStCFlip, 32'h0000_8080 | (32'd38 << 8) | 32'd0, "ST_C_FLIP two bits");
-    srr_tb_top.wait_cycles(4);
-    for (int slot = 0; slot < int'(journal_slots); slot++) begin
-      read_register(12'(RegStJResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd2, $sformatf(
-            "selftest: journal word with two flips, slot %0d reads %08x", slot, value));
-    end
-    for (int slot = 0; slot < int'(checkpoint_slots); slot++) begin
-      read_register(12'(RegStCResult0 + 4 * slot), value);
-      check(value[1:0] == 2'd2, $sformatf(
-            "selftest: checkpoint word with two flips, slot %0d reads %08x", slot, value));
-    end
-
-    // The self-test verdicts never reach recovery
+    // Results hold once self-test is off, and the self-test never reached recovery
     expect_write_okay(RegCtrl, 32'h0, "SELFTEST off");
+    expect_write_okay(RegStJFlip, 32'h0000_0080, "ST_J_FLIP after self-test");
+    srr_tb_top.wait_cycles(4);
+    expect_register(RegStJResult0, journal_expect, 32'hFFFF_FFFF, "ST_J_RESULT0 holds");
     expect_write_okay(RegStJFlip, 32'h0, "ST_J_FLIP off");
     expect_write_okay(RegStCFlip, 32'h0, "ST_C_FLIP off");
     expect_write_okay(RegStCmpFlip, 32'h0, "ST_CMP_FLIP off");
     expect_register(RegErrInfo, 32'h0, 32'hFFFF_FFFF, "no error logged by the self-test");
     expect_register(RegErrCount, 32'h0, 32'hFFFF_FFFF, "no error counted by the self-test");
+    expect_register(RegCntCorrected, 32'h0, 32'hFFFF_FFFF, "no corrected error counted");
+    expect_register(RegCntUncorrectable, 32'h0, 32'hFFFF_FFFF, "no uncorrectable error counted");
+    expect_register(RegIrqStatus, 32'h0, 32'hFFFF_FFFF, "no interrupt from the self-test");
   endtask
 
   // After an upset, wait for the restart and two VPs, so no epoch rolls back twice

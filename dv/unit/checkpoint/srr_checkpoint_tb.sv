@@ -33,7 +33,9 @@ module srr_checkpoint_tb;
       .seq_checkpoint_boot_i        (boot),
       .checkpoint_core_beat_o       (beat),
       .checkpoint_seq_restore_done_o(done),
-      .checkpoint_seq_error_o       (error)
+      .checkpoint_seq_error_o       (error),
+      .apb_checkpoint_selftest_i    ('0),
+      .checkpoint_apb_selftest_o    ()
   );
 
   // Clock

@@ -247,7 +247,9 @@ module srr_coreside_tb;
       .commit_aligned_o           (commit_aligned),
       .commit_seq_pending_empty_o (commit_seq_pending_empty),
       .commit_seq_error_o         (commit_seq_error),
-      .commit_seq_system_retired_o(commit_seq_system_retired)
+      .commit_seq_system_retired_o(commit_seq_system_retired),
+      .apb_commit_selftest_i      ('0),
+      .commit_apb_st_mismatch_o   ()
   );
 
   // Trap and SYSTEM reports: one cycle after the record, squashed or not

@@ -3,6 +3,7 @@ rtl/srr_core_port_fifo.sv
 rtl/srr_core_port.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_commit_pending_queue.sv
+rtl/srr_commit_compare.sv
 rtl/srr_commit_if.sv
 rtl/sva/srr_core_port_checker.sv
 rtl/sva/srr_core_port_bind.sv

@@ -106,7 +106,10 @@ module srr_drain_tb;
       .drain_mem_b_ready_o            (b_ready),
       .seq_drain_stop_i               (stop),
       .drain_seq_idle_o               (idle),
-      .drain_seq_error_o              (drain_error)
+      .drain_seq_error_o              (drain_error),
+      .apb_drain_selftest_enable_i    (1'b0),
+      .apb_drain_selftest_pattern_i   ('0),
+      .drain_apb_selftest_o           ()
   );
 
   srr_mem_port u_mem_port (

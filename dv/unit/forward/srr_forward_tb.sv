@@ -185,7 +185,10 @@ module srr_forward_tb
       .forward_port_load_rsp_o          (answer),
       .seq_forward_squash_i             (squash),
       .forward_seq_decode_busy_o        (busy),
-      .forward_seq_error_o              (error)
+      .forward_seq_error_o              (error),
+      .apb_forward_selftest_enable_i    (1'b0),
+      .apb_forward_selftest_pattern_i   ('0),
+      .forward_apb_selftest_o           ()
   );
 
   initial begin

@@ -100,7 +100,9 @@ module srr_journal_tb;
       .journal_seq_watermark_o          (watermark),
       .journal_seq_empty_o              (empty),
       .journal_seq_error_o              (errors),
-      .journal_apb_occupancy_o          (occupancy)
+      .journal_apb_occupancy_o          (occupancy),
+      .apb_journal_selftest_i           ('0),
+      .journal_apb_selftest_merge_o     ()
   );
 
   // Reference model of the rings, indexed by ring position

@@ -121,6 +121,10 @@ module srr_sequencer_tb;
       .seq_apb_error_context_i(log_context),
       .journal_apb_occupancy_i(occupancy),
       .port_apb_full_stall_i  (full_stall),
+      .apb_selftest_o         (),
+      .journal_apb_st_i       ('0),
+      .checkpoint_apb_st_i    ('0),
+      .commit_apb_mismatch_i  (1'b0),
       .irq_o                  (irq)
   );
 

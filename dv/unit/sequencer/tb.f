@@ -1,6 +1,9 @@
 rtl/srr_pkg.sv
+rtl/srr_hsiao_pkg.sv
+rtl/srr_hsiao_enc.sv
 rtl/srr_apb_counter.sv
 rtl/srr_apb_regs.sv
+rtl/srr_apb_selftest.sv
 rtl/srr_sequencer_error_merge.sv
 rtl/srr_sequencer_context.sv
 rtl/srr_sequencer.sv

@@ -1,0 +1,148 @@
+// Register header against the register block
+
+module srr_regmap_tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import srr_pkg::*;
+
+  localparam int unsigned NumOffsets = 1024;
+
+  logic clk;
+  logic rst_n;
+  srr_apb_req_t apb_req;
+  srr_apb_rsp_t apb_rsp;
+  int unsigned passed;
+  int unsigned failed;
+
+  // Header list: listed offsets and the reset values the header gives
+  logic [NumOffsets-1:0] listed;
+  logic [NumOffsets-1:0] has_reset;
+  logic [31:0] reset_value[NumOffsets];
+  string register_name[NumOffsets];
+
+  srr_apb_regs u_dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .apb_req_i              (apb_req),
+      .apb_rsp_o              (apb_rsp),
+      .cfg_o                  (),
+      .apb_seq_command_o      (),
+      .seq_apb_ctx_state_i    ('{CTX_HALTED, CTX_HALTED}),
+      .seq_apb_drained_i      (1'b0),
+      .seq_apb_escalated_i    (1'b0),
+      .seq_apb_events_i       ('0),
+      .seq_apb_error_i        ('0),
+      .seq_apb_error_context_i(1'b0),
+      .journal_apb_occupancy_i('0),
+      .port_apb_full_stall_i  ('0),
+      .apb_selftest_o         (),
+      .journal_apb_st_i       ('0),
+      .checkpoint_apb_st_i    ('0),
+      .commit_apb_mismatch_i  (1'b0),
+      .irq_o                  ()
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("regmap: FAIL %s", message);
+    end
+  endtask
+
+  // One APB read with the setup and access phases
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic slverr);
+    @(negedge clk);
+    apb_req = '0;
+    apb_req.psel = 1'b1;
+    apb_req.paddr = addr;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    while (!apb_rsp.pready) @(negedge clk);
+    data   = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    @(negedge clk);
+    apb_req = '0;
+  endtask
+
+  task automatic read_list(input string path);
+    int fd;
+    string line;
+    string reset_text;
+    string name;
+    int unsigned offset;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("regmap: FAIL cannot open %s", path);
+      $finish;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(
+              line, "%h %s %s", offset, reset_text, name
+          ) != 3 || offset % 4 != 0 || offset >= 4 * NumOffsets) begin
+        $display("regmap: FAIL cannot use header line '%s'", line);
+        failed++;
+        continue;
+      end
+      listed[offset/4] = 1'b1;
+      register_name[offset/4] = name;
+      if (reset_text != "-") begin
+        has_reset[offset/4]   = 1'b1;
+        reset_value[offset/4] = reset_text.atohex();
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    string path;
+    logic [31:0] value;
+    logic slverr;
+    passed = 0;
+    failed = 0;
+    listed = '0;
+    has_reset = '0;
+    apb_req = '0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("list=%s", path)) path = "srr_regs_list.txt";
+    read_list(path);
+    $display("regmap: %0d offsets in the header list", $countones(listed));
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Every offset answers exactly when the header names it
+    for (int unsigned index = 0; index < NumOffsets; index++) begin
+      apb_read(12'(4 * index), value, slverr);
+      if (listed[index]) begin
+        check(!slverr, $sformatf(
+              "%s at %03x gets PSLVERR in the RTL", register_name[index], 4 * index));
+        if (has_reset[index]) begin
+          check(value == reset_value[index], $sformatf(
+                "%s at %03x reads %08x after reset, the header says %08x",
+                register_name[index],
+                4 * index,
+                value,
+                reset_value[index]
+                ));
+        end
+      end else begin
+        check(slverr, $sformatf("offset %03x is mapped in the RTL but not in the header", 4 * index
+              ));
+      end
+    end
+    $display("regmap: %0d offsets read", NumOffsets);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
