@@ -67,8 +67,10 @@ model:
 	scripts/run_models.sh $(BUILD)/model
 
 # Stuck-at coverage of the checkers under the self-test patterns. kyupy 0.0.6 needs Python 3.12
-# or later, so it goes into a virtual environment of its own.
+# or later, so it goes into a virtual environment of its own, with numba, which kyupy uses to
+# compile its simulator (without it the run takes hours).
 KYUPY_VERSION := 0.0.6
+NUMBA_VERSION := 0.68.1
 FAULT_PYTHON  ?= python3.13
 FAULT_VENV    := $(BUILD)/fault/venv
 
@@ -77,7 +79,7 @@ fault-tools: $(FAULT_VENV)/kyupy-$(KYUPY_VERSION)
 $(FAULT_VENV)/kyupy-$(KYUPY_VERSION):
 	@echo "fault: installing kyupy $(KYUPY_VERSION) into $(FAULT_VENV)"
 	$(FAULT_PYTHON) -m venv $(FAULT_VENV)
-	$(FAULT_VENV)/bin/pip install --quiet kyupy==$(KYUPY_VERSION)
+	$(FAULT_VENV)/bin/pip install --quiet kyupy==$(KYUPY_VERSION) numba==$(NUMBA_VERSION)
 	touch $@
 
 FAULT_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_dec.sv rtl/srr_commit_compare.sv \
