@@ -471,6 +471,49 @@ ring outstanding, and reports DRAINED. COMMAND.RESUME restores each core of the 
 CTRL.MODE from its checkpoint and restarts it, so a restore into lockstep streams file 0 to both
 cores and copies it into file 1.
 
+Checker self-test
+-----------------
+
+``srr_apb_selftest`` in the register block encodes the journal and checkpoint patterns, flips
+the chosen positions and registers the two code words, so the broadcast to the decoders leaves
+flops. Every decoder instance keeps its place in the live path and gets a multiplexer in front of
+it, selected by a registered copy of CTRL.SELFTEST.
+
+.. list-table:: Self-test multiplexers
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Decoders
+     - Where the self-test word enters
+   * - Forwarding and drain, both banks
+     - Before the code-word register of ``srr_journal_bank``, which feeds the forwarding and the
+       drain decoder of its bank. The multiplexer sits between the SRAM output and the register,
+       so the decoder path is unchanged.
+   * - Checkpoint files 0 and 1, words a and b
+     - Before the code-word register of ``srr_checkpoint_stream``, which the restore streamer and
+       the scrubber share.
+   * - Journal merge
+     - On the registered word, in front of the decoder in ``srr_journal``. The tag fields of the
+       merged word come from the stage register and not from the macro, so there is no single
+       register to put it in front of. It adds one multiplexer level between flops and the
+       decoder.
+   * - Commit comparator
+     - In front of ``srr_commit_compare``. The comparator records are the pattern repeated over
+       the record, and the one-hot flip comes from the flip register.
+
+Each site computes its verdict (class, syndrome and whether the corrected info equals the
+pattern), and ``srr_apb_selftest`` captures every verdict in each cycle while CTRL.SELFTEST is 1.
+A result is readable 4 cycles after the write that set its pattern: pattern register, code-word
+register, decoder register, result register. Each site masks its error report while self-test is
+on, so no verdict reaches the sequencer.
+
+``make selftest-coverage`` synthesizes one journal decoder, one checkpoint decoder and the
+comparator with the result compare (``dv/fault/srr_fault_checkers.sv``) to simple gates with Yosys
+and fault-simulates the pattern list with kyupy. Every instance of a code gets the same word and
+is the same netlist, so each fault of the single instance counts once per instance (5 journal, 4
+checkpoint, 1 comparator). The multiplexers, the encoders and the result registers are not in the
+fault list.
+
 Budgets
 -------
 
@@ -608,4 +651,4 @@ review names the tests and runs that show them.
 * The ports of a context that is halted after reset or drained serve requests as usual. A store
   presented then enters the journal, and in lockstep core 1 receives core 0's mirrored responses.
   The specification answers such requests with no side effect, as during a rollback.
-* The self-test registers exist, but the decoders and the comparator have no self-test inputs.
+* Tag repair has no decoder, so its self-test result slot (ST_J_RESULT5) reads 0.

@@ -1186,7 +1186,8 @@ the code word, and feeds the result to every decoder instance of that code. The 
 comparator gets the comparator pattern on one side and the same pattern with the chosen bit
 flipped on the other. Every decoder and the comparator report into their own result register.
 Results are captured in every cycle while CTRL.SELFTEST is 1 and hold while it is 0. Read them
-no earlier than 4 cycles after the access phase of the last write to a self-test register.
+no earlier than 4 cycles after the access phase of the last write to CTRL or a self-test
+register.
 
 Code word bit numbering, as used by the flip positions: the journal code word is the packed
 ``srr_journal_code_t``, bits 7:0 check and bits 74:8 the 67 info bits (``srr_journal_info_t``:
@@ -1230,15 +1231,32 @@ Result slots and the decoder instances that feed them:
 ==== ============================== =================================================
 Slot ST_J_RESULTk                   ST_C_RESULTk
 ==== ============================== =================================================
-0    Forwarding, bank 0 read        Restore streamer, word a
-1    Forwarding, bank 1 read        Restore streamer, word b
-2    Drain read-out                 Scrubber, file 0
-3    Journal merge read             Scrubber, file 1
-4    Journal tag repair             not used
-5-7  not used                       not used
+0    Forwarding, bank 0 read        File 0, word a (restore streamer and scrubber)
+1    Forwarding, bank 1 read        File 0, word b (restore streamer and scrubber)
+2    Drain read-out, bank 0         File 1, word a (restore streamer and scrubber)
+3    Drain read-out, bank 1         File 1, word b (restore streamer and scrubber)
+4    Journal merge read             not used
+5    Journal tag repair             not used
+6-7  not used                       not used
 ==== ============================== =================================================
 
-A slot that is not used reads 0.
+A slot that is not used reads 0. The restore streamer and the scrubber of a checkpoint file share
+one decoder per word, so each of those slots covers both. Slot 5 reads 0 while tag repair of
+validated entries is not built.
+
+The syndrome is the sum of the H-matrix columns of the flipped positions. The columns of the
+info bits are the constant tables of ``srr_hsiao_pkg`` (``HsiaoJournalColumns`` and
+``HsiaoCheckpointColumns``), and check bit k has the column with only bit k set. CLASS is 1 when
+the syndrome equals one column, which is then corrected, and 2 when it is nonzero and equals
+none.
+
+The comparator compares the records as it does in lockstep: a difference in the valid flag
+(record bit 203, pattern bit 11) is a mismatch, and with both valid flags at 1 so is a difference
+in any other bit. With both at 0 the payload is not compared, so a flip of another bit reports
+no mismatch.
+
+The self-test verdicts never reach the sequencer. They are not logged or counted and raise no
+interrupt.
 
 Counters
 ~~~~~~~~

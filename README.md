@@ -56,6 +56,7 @@ make lint elab test
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make perf` | Commit-rate loss at interval 256 in both modes |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
+| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
 On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
@@ -63,6 +64,10 @@ testbenches pass, and 17 of the 21 top-level runs pass while the other four are 
 failures listed below. All four programs match the golden state in lockstep and in split mode.
 On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
 builds.
+
+kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
+`make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
+`build/fault` made with `python3.13` (set `FAULT_PYTHON` to use another interpreter).
 
 Spike is not served by any package registry here. QEMU's RV32 system emulator stands in for it:
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
@@ -77,6 +82,7 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
@@ -94,7 +100,7 @@ as KNOWN without failing.
 |---|---|---|
 | Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
-| `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
+| Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
 | `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
