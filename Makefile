@@ -60,6 +60,7 @@ test: unit-test top-test
 
 include dv/unit/unit.mk
 include dv/dv.mk
+include dv/formal/formal.mk
 
 # Protocol models (outside CI)
 model:

@@ -1,0 +1,36 @@
+# Proofs with SymbiYosys, and the same properties as concurrent SVA in Verilator
+
+FORMAL_DIR   := dv/formal
+FORMAL_TASKS := fifo skid pending ring
+FORMAL_SIM   := $(BUILD)/formal/sim/srr_formal_sim
+FORMAL_RTL   := rtl/srr_pkg.sv rtl/srr_core_port_fifo.sv rtl/srr_mem_port_skid.sv \
+                rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv
+FORMAL_SRC   := $(FORMAL_DIR)/srr_fifo_formal.sv $(FORMAL_DIR)/srr_skid_formal.sv \
+                $(FORMAL_DIR)/srr_pending_formal.sv $(FORMAL_DIR)/srr_ring_formal.sv \
+                $(FORMAL_DIR)/srr_formal_sim.sv
+
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS))
+
+formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
+	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed, SVA run passed"
+
+# An undecided or failed proof fails the target
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: proving $*"
+	@rm -rf $(BUILD)/formal/$*
+	cd $(FORMAL_DIR) && sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* > /dev/null 2>&1 || true
+	@grep -q '^PASS' $(BUILD)/formal/$*/status || \
+	  { echo "formal: $* did not pass"; tail -5 $(BUILD)/formal/$*/logfile.txt; exit 1; }
+	@echo "formal: $* proved"
+
+$(FORMAL_SIM): $(FORMAL_RTL) $(FORMAL_SRC) $(FORMAL_DIR)/srr_formal_defs.svh
+	@mkdir -p $(BUILD)/formal/sim
+	$(VERILATOR) --binary --timing --assert -Wno-SYMRSVDWORD -I$(FORMAL_DIR) $(FORMAL_RTL) \
+	  $(FORMAL_SRC) --top-module srr_formal_sim -Mdir $(BUILD)/formal/sim -o srr_formal_sim \
+	  > $(BUILD)/formal/sim_build.log 2>&1 || { tail -20 $(BUILD)/formal/sim_build.log; exit 1; }
+
+formal-sim: $(FORMAL_SIM)
+	@echo "formal: concurrent SVA of the proofs on random stimulus"
+	set -o pipefail; $(FORMAL_SIM) | tee $(BUILD)/formal/sim.log
+	@grep -q '^formal_sim: PASS' $(BUILD)/formal/sim.log
