@@ -61,7 +61,7 @@ module srr_apb_selftest
       .check_o(checkpoint_check)
   );
 
-  // Flip the chosen code-word bits; two equal positions cancel
+  // Flip the chosen code-word bits, two equal positions cancel
   always_comb begin
     journal_flips = '0;
     journal_flips[journal_flip_i[6:0]] = journal_flip_i[7];
