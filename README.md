@@ -59,9 +59,8 @@ make lint elab test
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
-On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
-testbenches pass, and 17 of the 21 top-level runs pass while the other four are the known
-failures listed below. All four programs match the golden state in lockstep and in split mode.
+On a clean clone `make lint elab test` passes: lint and elaboration are clean, the unit
+testbenches pass, and every top-level run passes except the known failures listed below. All four programs match the golden state in lockstep and in split mode.
 On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
 builds.
 
@@ -93,7 +92,7 @@ The full-size design is past 40,000 cells, so a layout runs at a reduced journal
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
-The four failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
+The failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
 as KNOWN without failing.
 
 | Item | Kind | Reason |
