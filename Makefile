@@ -61,6 +61,7 @@ test: unit-test top-test
 include dv/unit/unit.mk
 include dv/dv.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 # Protocol models (outside CI)
 model:
