@@ -169,13 +169,11 @@ module srr_core_port
   assign disabled = !enable_i && !squash;
 
   // Raise readys only from the first edge after reset, so no transfer meets a port in reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else if (!active_q) begin
-      active_q <= 1'b1;
-    end
-  end
+  srr_ready_after_reset u_active (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_o(active_q)
+  );
 
   // Accept writes
   assign write_presented = core_req.aw_valid && core_req.w_valid && !write_burst_active_q;

@@ -205,13 +205,11 @@ module srr_forward
 
   // Accept a lookup in every cycle. The ports never send a core more loads
   // than its share of the table.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_ready_q <= 1'b0;
-    end else if (!lookup_ready_q) begin
-      lookup_ready_q <= 1'b1;
-    end
-  end
+  srr_ready_after_reset u_lookup_ready (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_o(lookup_ready_q)
+  );
 
   assign forward_journal_lookup_ready_o = lookup_ready_q;
   assign lookup_fire = journal_forward_lookup_valid_i & lookup_ready_q;

@@ -148,13 +148,11 @@ module srr_forward_memory
   assign forward_mem_ar_o = ar_q;
 
   // Take every read response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_ready_q <= 1'b0;
-    end else if (!r_ready_q) begin
-      r_ready_q <= 1'b1;
-    end
-  end
+  srr_ready_after_reset u_r_ready (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_o(r_ready_q)
+  );
 
   assign forward_mem_r_ready_o = r_ready_q;
   assign r_fire = mem_forward_r_valid_i & r_ready_q;

@@ -52,6 +52,8 @@ module srr_top
   logic              [      NumCores-1:0]      port_seq_device_load;
   logic              [      NumCores-1:0]      port_apb_full_stall;
   logic              [      NumCores-1:0]      lockstep_port_device_checked;
+  logic              [      NumCores-1:0]      port_context_idle;
+  logic              [      NumCores-1:0]      port_squash;
 
   // Commit interface
   logic              [      NumCores-1:0]      commit_store_valid;
@@ -147,6 +149,16 @@ module srr_top
       .rst_no(rst_n)
   );
 
+  // Answer requests with no side effect while the context of the port does not run, as in a
+  // rollback. In lockstep core 1 then leaves the mirror and is answered by its own port.
+  for (genvar core = 0; core < NumCores; core++) begin : g_port_squash
+    srr_ctx_state_e owner_state;
+    assign owner_state = (cfg.mode == MODE_SPLIT) ? seq_apb_ctx_state[core] : seq_apb_ctx_state[0];
+    assign port_context_idle[core] = (owner_state == CTX_HALTED) ||
+        (owner_state == CTX_DRAINED) || (owner_state == CTX_ESCALATED);
+    assign port_squash[core] = seq_port_squash[core] || port_context_idle[core];
+  end
+
   // Lockstep AXI mirror and request compare
   srr_lockstep_axi u_lockstep_axi (
       .clk_i                         (clk_i),
@@ -162,7 +174,7 @@ module srr_top
       .lockstep_commit_store_valid_o (commit_store_valid),
       .lockstep_commit_store_o       (commit_store),
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
-      .seq_lockstep_squash_i         (seq_port_squash),
+      .seq_lockstep_squash_i         (port_squash),
       .lockstep_seq_error_o          (lockstep_seq_error)
   );
 
@@ -186,7 +198,7 @@ module srr_top
         .port_commit_store_o           (port_commit_store[core]),
         .lockstep_port_device_checked_i(lockstep_port_device_checked[core]),
         .seq_port_hold_writes_i        (seq_port_hold_writes[core]),
-        .seq_port_squash_i             (seq_port_squash[core]),
+        .seq_port_squash_i             (port_squash[core]),
         .seq_port_device_go_i          (seq_port_device_go[core]),
         .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
         .port_seq_device_load_o        (port_seq_device_load[core]),

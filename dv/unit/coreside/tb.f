@@ -1,4 +1,5 @@
 rtl/srr_pkg.sv
+rtl/srr_ready_after_reset.sv
 rtl/srr_core_port_fifo.sv
 rtl/srr_core_port.sv
 rtl/srr_lockstep_axi.sv
