@@ -66,17 +66,18 @@ Units
      - ``srr_core_port.sv``, ``srr_core_port_fifo.sv``
      - AXI4 slave per core. One request per cycle into a 4-entry in-order queue, B at acceptance,
        bursts and transfers wider than 32 bits answered SLVERR, store reservations, load answers
-       in order, and answers with no side effect while squashed.
+       in order, and answers with no side effect while squashed. The top level squashes a port
+       while its context is halted, drained or escalated.
    * - Commit interface
      - ``srr_commit_if.sv``, ``srr_commit_pending_queue.sv``
      - Registers the commit records, delays core 0's by the 2-cycle stagger in lockstep, compares
        the aligned records and checks each store commit against an 8-entry pending-store queue.
    * - Store journal
      - ``srr_journal.sv``, ``srr_journal_tags.sv``, ``srr_journal_ring.sv``,
-       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``
+       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``, ``srr_journal_repair.sv``
      - 128 tag entries in flops, two data banks, the request pipeline with its two-stage match,
-       the in-flight store table, ring pointers, flash validate and discard, tag parity, the
-       state cross-check and the bank arbiters.
+       the in-flight store table, ring pointers, flash validate and discard, tag parity and tag
+       repair, the state cross-check and the bank arbiters.
    * - Load forwarding
      - ``srr_forward.sv``, ``srr_forward_select.sv``, ``srr_forward_bank.sv``,
        ``srr_forward_memory.sv``
@@ -103,9 +104,11 @@ Units
      - APB4 slave with configuration, commands, status, error log, interrupts and counters.
    * - Shared pieces
      - ``srr_pkg.sv``, ``srr_hsiao_pkg.sv``, ``srr_hsiao_enc.sv``, ``srr_hsiao_dec.sv``,
-       ``srr_ram_1p.sv``, ``srr_clock_gate.sv``, ``srr_reset_sync.sv``
-     - Types and sizes, the generated H matrices, the (75,67) and (39,32) codes, and the RAM,
-       clock-gate and reset wrappers.
+       ``srr_ram_1p.sv``, ``srr_clock_gate.sv``, ``srr_reset_sync.sv``,
+       ``srr_ready_after_reset.sv``
+     - Types and sizes, the generated H matrices, the (75,67) and (39,32) codes, the RAM,
+       clock-gate and reset wrappers, and the flop that raises the core ports, the forwarding
+       lookup and the forwarding R channel one edge after reset.
 
 The concurrent assertions of each unit are placed in ``rtl/sva/srr_<unit>_checker.sv`` and bound
 by ``rtl/sva/srr_<unit>_bind.sv``. ``rtl/srr.f`` and ``rtl/sva/srr_sva.f`` list the files.
@@ -151,7 +154,10 @@ journal clears its rings when it sees the mode change.
 
 While a lockstep context recovers, the mirror first pays core 1 the responses it still owes, and
 port 1 then answers core 1 until its restart, so that each core gets answers to the requests it
-made.
+made. The same happens while the context is halted, drained or escalated, because the top level
+squashes both ports for as long as the context state (``seq_apb_ctx_state``) shows one of these
+states. A request presented in the first cycle after reset is therefore taken one edge later and
+answered with no side effect by the port of its own core.
 
 Journal layout
 --------------
@@ -260,9 +266,54 @@ The port does not dispatch a store while a load it dispatched earlier is unanswe
 
 Each bank serves one access per cycle. Its arbiter rotates the priority among four requesters
 (forwarding read, drain read, insert read, insert write) after each grant, so none of them waits
-more than three cycles for a free bank. A read's code word leaves the bank two cycles after the
-grant, with the address, mask and device fields taken from the tag flops and the data and check
-bits from the registered macro output.
+more than three cycles for a free bank. A tag repair read goes ahead of all four and leaves the
+rotation unchanged. It takes one read per upset, so the drain is never starved, also while the
+journal is full. A read's code word leaves the bank two cycles after the grant, with the address,
+mask and device fields taken from the tag flops and the data and check bits from the registered
+macro output.
+
+Tag repair
+~~~~~~~~~~
+
+The parity of every written tag is checked in every cycle. A parity error in an open entry is
+reported as an error in open data in each cycle until the rollback discards the entry. A parity
+error in a validated entry starts a repair in ``srr_journal_repair.sv``, one entry at a time, the
+lowest slot first. R below is the first cycle in which the flipped tag is visible.
+
+.. list-table:: Tag repair
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Action
+   * - R
+     - From here until the write-back the ring takes no request from the ports and hands no load
+       to forwarding, because the address compare and the lane selection would use the flipped
+       tag. An entry that the drain frees at the end of R is not repaired, since it leaves the
+       journal.
+   * - R+1
+     - The repair reads the entry's bank, ahead of every other requester. From here until the
+       write-back the drain's frees of the ring are held.
+   * - R+2
+     - The macro output and the address, mask and device flops are registered.
+   * - R+3
+     - The (75,67) code word is decoded. A clean or corrected word writes its address, mask and
+       device flag with a new parity bit back into the tag flops at the end of the cycle, unless
+       an insert lands in that cycle, which delays the write by one cycle. An uncorrectable word
+       leaves the entry as it is and the repair stops for good.
+   * - R+4
+     - Requests, lookups and frees resume. The outcome is registered as cause 7 in validated
+       data and reaches the sequencer in R+5: corrected with the repaired address, which is
+       logged and counted, or uncorrectable with the flopped address, which escalates.
+
+A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
+only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
+free per ring is pending. Because a repaired entry stays validated and written until its
+write-back, the entry cannot be freed and reallocated under it. Assertions in
+``srr_journal_checker.sv`` check this (``a_repair_keeps_allocation``,
+``a_repair_writes_own_allocation``), together with the held frees, lookups and intake. Reads that
+forwarding or the drain already had in flight use the flopped fields too, and their decoders
+correct the flipped bit as a single error in validated data.
 
 Load forwarding
 ---------------
@@ -534,6 +585,10 @@ Where the rules sit
      - ``srr_journal_inflight.sv``
    * - Tag parity and the w/v cross-check against the pointers
      - ``srr_journal_tags.sv``, ``srr_journal_ring.sv``
+   * - Tag repair, with lookups, intake and frees held while it runs
+     - ``srr_journal_repair.sv``, ``srr_journal.sv``, ``srr_drain.sv``, assertions
+       ``a_repair_keeps_allocation`` and ``a_repair_writes_own_allocation`` in
+       ``srr_journal_checker.sv``
    * - Bank arbitration
      - ``srr_journal_bank.sv``
    * - Lane priority, wait on older validated entries, memory read after the lookup, slot hold
@@ -602,10 +657,4 @@ review names the tests and runs that show them.
   any other read, and the re-executed load reads the device again.
 * An accepted device store is not a VP trigger, and later stores are not held behind an open
   device entry. A second device store to a word in one epoch allocates a second open entry.
-* There is no tag repair. A tag parity error in a validated entry is reported as corrected in
-  each cycle until the entry drains, which blocks the VPs of the context, and the drain writes
-  the address corrected by its decoder. A load of that word does not match the flipped tag.
-* The ports of a context that is halted after reset or drained serve requests as usual. A store
-  presented then enters the journal, and in lockstep core 1 receives core 0's mirrored responses.
-  The specification answers such requests with no side effect, as during a rollback.
 * The self-test registers exist, but the decoders and the comparator have no self-test inputs.

@@ -123,11 +123,16 @@ Findings
      - A validated, issued entry with a tag upset waits for its repair. Its B frees it, a held
        store reallocates it, and the repair writes the old address over the new entry's tag.
      - Medium
-     - An entry is not freed or discarded while its repair is pending. Not built yet: there is no
-       tag repair. A tag parity error in a validated entry is reported as corrected until the
-       entry drains, and the drain writes the address its decoder corrected.
-     - ``make unit-drain`` (``test_tag_upset``) covers the drain side. The repair will be
-       covered by the journal unit test once it is built.
+     - An entry is not freed or discarded while its repair is pending. The repair reads the
+       entry's word, decodes it with the flop fields and writes the corrected fields back. The
+       drain holds the frees of the ring until the write-back, and an entry freed at the edge
+       that shows the flip is not repaired. Assertions ``a_repair_keeps_allocation`` and
+       ``a_repair_writes_own_allocation`` check that a repair writes only to the allocation it
+       started on.
+     - ``make unit-journal``: ``repair_around_free`` (free during the repair and free at the
+       flip, each with a store waiting to reallocate the head slot of a full ring),
+       ``repair_with_waiting_load`` and ``repair_uncorrectable``. ``make unit-drain``:
+       ``test_free_hold`` and ``test_tag_upset``.
    * - R11
      - Core 1's parity error during its delayed restore restarts everything after core 0 already
        runs (51 cycles). A core holding AWVALID against a full journal does not acknowledge a

@@ -20,6 +20,7 @@ module srr_drain
     input  srr_journal_code_t [    NumBanks-1:0]      journal_drain_read_code_i,
     output logic              [ NumContexts-1:0]      drain_journal_free_valid_o,
     output logic              [ NumContexts-1:0][2:0] drain_journal_free_count_o,
+    input  logic              [ NumContexts-1:0]      journal_drain_free_hold_i,
     output logic                                      drain_mem_aw_valid_o,
     output srr_axi_ax_t                               drain_mem_aw_o,
     input  logic                                      mem_drain_aw_ready_i,
@@ -140,6 +141,8 @@ module srr_drain
   logic b_error;
   logic [NumContexts-1:0] free_valid_q;
   logic [NumContexts-1:0][BurstLengthWidth-1:0] free_count_q;
+  logic [NumContexts-1:0] free_held;
+  logic [NumContexts-1:0] free_take;
 
   // Error reports
   error_event_t [NumErrorSources-1:0] error_event;
@@ -176,7 +179,7 @@ module srr_drain
         .mode_i                      (cfg_i.mode),
         .enable_i                    (lane_enable[ring]),
         .ring_i                      (journal_rings_i[ring]),
-        .free_valid_i                (free_valid_q[ring]),
+        .free_valid_i                (free_take[ring]),
         .free_count_i                (free_count_q[ring]),
         .lane_journal_read_valid_o   (lane_read_valid[ring]),
         .lane_journal_read_slot_o    (lane_read_slot[ring]),
@@ -415,8 +418,9 @@ module srr_drain
     end
   end
 
-  assign drain_mem_b_ready_o = b_ready_q;
-  assign b_accept = mem_drain_b_valid_i && b_ready_q;
+  // Take no B while a free waits for the journal, so at most one free per ring is pending
+  assign drain_mem_b_ready_o = b_ready_q && !(|free_held);
+  assign b_accept = mem_drain_b_valid_i && drain_mem_b_ready_o;
   assign b_error = b_accept && mem_drain_b_i.resp[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -427,22 +431,28 @@ module srr_drain
     end
   end
 
-  // Free the transaction's entries at the head of its ring
+  // Free the transaction's entries at the head of its ring. The journal holds a free while it
+  // repairs a tag of the ring, and the free then waits here.
+  assign free_held = free_valid_q & journal_drain_free_hold_i;
+  assign free_take = free_valid_q & ~journal_drain_free_hold_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= '0;
       free_count_q <= '0;
     end else begin
       for (int ring = 0; ring < NumContexts; ring++) begin
-        free_valid_q[ring] <= b_accept && (b_transaction.ring == 1'(ring));
-        if (b_accept && (b_transaction.ring == 1'(ring))) begin
-          free_count_q[ring] <= b_transaction.length;
+        if (!free_held[ring]) begin
+          free_valid_q[ring] <= b_accept && (b_transaction.ring == 1'(ring));
+          if (b_accept && (b_transaction.ring == 1'(ring))) begin
+            free_count_q[ring] <= b_transaction.length;
+          end
         end
       end
     end
   end
 
-  assign drain_journal_free_valid_o = free_valid_q;
+  assign drain_journal_free_valid_o = free_take;
   assign drain_journal_free_count_o = free_count_q;
 
   // Report a failed write with the transaction's address

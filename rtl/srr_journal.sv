@@ -32,6 +32,7 @@ module srr_journal
     output srr_journal_code_t [      NumBanks-1:0]      journal_drain_read_code_o,
     input  logic              [   NumContexts-1:0]      drain_journal_free_valid_i,
     input  logic              [   NumContexts-1:0][2:0] drain_journal_free_count_i,
+    output logic              [   NumContexts-1:0]      journal_drain_free_hold_o,
     output srr_tag_t          [  JournalDepth-1:0]      journal_tags_o,
     output srr_ring_t         [   NumContexts-1:0]      journal_rings_o,
     input  logic              [   NumContexts-1:0]      seq_journal_validate_i,
@@ -216,6 +217,24 @@ module srr_journal
   logic              [      NumContexts-1:0]                      state_error;
   logic              [      NumContexts-1:0]                      state_error_q;
 
+  // Tag repair
+  logic              [     JournalDepth-1:0]                      repair_candidate;
+  logic              [         NumBanks-1:0]                      repair_read_valid;
+  srr_slot_t                                                      repair_read_slot;
+  logic              [         NumBanks-1:0]                      repair_read_grant;
+  logic                                                           repair_write_valid;
+  srr_slot_t                                                      repair_write_slot;
+  srr_word_addr_t                                                 repair_write_word_addr;
+  srr_strb_t                                                      repair_write_mask;
+  logic                                                           repair_write_device;
+  logic              [      NumContexts-1:0]                      repair_busy;
+  logic                                                           repair_report_valid;
+  logic                                                           repair_report_ring;
+  srr_error_t                                                     repair_report;
+  logic                                                           repair_report_taken;
+  logic              [      NumContexts-1:0]                      tags_unsettled;
+  logic                                                           lookup_hold;
+
   // Errors and status
   srr_error_t        [      NumContexts-1:0]                      error_q;
   srr_error_t        [      NumContexts-1:0]                      error_d;
@@ -238,10 +257,11 @@ module srr_journal
     assign core_ring[core] = (mode_q == MODE_SPLIT) ? 1'(core) : 1'b0;
   end
 
-  // Pick one request per cycle in round robin
+  // Pick one request per cycle in round robin. A ring whose validated tags wait for a repair
+  // takes no request, because the address compare would run against a flipped tag.
   for (genvar core = 0; core < NumCores; core++) begin : g_eligible
     assign eligible[core] = port_journal_req_valid_i[core] &&
-        (!port_journal_req_i[core].write || !inflight_full);
+        (!port_journal_req_i[core].write || !inflight_full) && !tags_unsettled[core_ring[core]];
   end
 
   always_comb begin
@@ -285,6 +305,11 @@ module srr_journal
       .land_word_addr_i        (write_q.info.word_addr),
       .land_mask_i             (write_q.info.mask),
       .land_device_i           (write_q.info.device),
+      .repair_valid_i          (repair_write_valid),
+      .repair_slot_i           (repair_write_slot),
+      .repair_word_addr_i      (repair_write_word_addr),
+      .repair_mask_i           (repair_write_mask),
+      .repair_device_i         (repair_write_device),
       .newer_open_set_i        (newer_open_set),
       .validate_i              (seq_journal_validate_i),
       .discard_i               (seq_journal_discard_i),
@@ -295,6 +320,7 @@ module srr_journal
       .parity_open_error_o     (parity_open_error),
       .parity_validated_error_o(parity_validated_error),
       .parity_word_addr_o      (parity_word_addr),
+      .repair_candidate_o      (repair_candidate),
       .state_error_o           (state_error)
   );
 
@@ -343,9 +369,12 @@ module srr_journal
       .ring_busy_o         (inflight_ring_busy)
   );
 
-  // Load the match stage
+  // Load the match stage. A load waits here while its ring has a tag to repair, since
+  // forwarding selects its lanes from the live tags.
+  assign lookup_hold = tags_unsettled[match_q.ring];
   assign match_drop = match_q.valid && seq_journal_discard_i[match_q.ring];
-  assign match_load_move = match_q.valid && !match_q.write && forward_journal_lookup_ready_i;
+  assign match_load_move = match_q.valid && !match_q.write && !lookup_hold &&
+      forward_journal_lookup_ready_i;
   assign match_store_move = match_q.valid && match_q.write && decision_ready && select_accept;
   assign match_store_go = match_store_move && !match_drop;
   assign match_accept = !match_q.valid || match_load_move || match_store_move;
@@ -384,7 +413,7 @@ module srr_journal
   end
 
   // Hand loads to forwarding
-  assign journal_forward_lookup_valid_o = match_q.valid && !match_q.write;
+  assign journal_forward_lookup_valid_o = match_q.valid && !match_q.write && !lookup_hold;
   assign journal_forward_lookup_o = '{
           core: match_q.core,
           device: match_q.device,
@@ -638,6 +667,9 @@ module srr_journal
         .insert_write_slot_i      (write_q.slot),
         .insert_write_data_i      (write_data),
         .insert_write_grant_o     (bank_insert_write_grant[bank]),
+        .repair_read_valid_i      (repair_read_valid[bank]),
+        .repair_read_slot_i       (repair_read_slot),
+        .repair_read_grant_o      (repair_read_grant[bank]),
         .tags_i                   (bank_tags[bank]),
         .forward_read_data_valid_o(journal_forward_read_data_valid_o[bank]),
         .drain_read_data_valid_o  (journal_drain_read_data_valid_o[bank]),
@@ -648,6 +680,37 @@ module srr_journal
     assign journal_forward_read_code_o[bank] = bank_read_code[bank];
     assign journal_drain_read_code_o[bank]   = bank_read_code[bank];
   end
+
+  // Repair tags of validated entries
+  srr_journal_repair #(
+      .JournalDepth(JournalDepth)
+  ) u_repair (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mode_i           (mode_q),
+      .candidate_i      (repair_candidate),
+      .tags_i           (tags),
+      .read_valid_o     (repair_read_valid),
+      .read_slot_o      (repair_read_slot),
+      .read_grant_i     (repair_read_grant),
+      .ram_rdata_i      (bank_rdata),
+      .write_block_i    (write_land),
+      .write_valid_o    (repair_write_valid),
+      .write_slot_o     (repair_write_slot),
+      .write_word_addr_o(repair_write_word_addr),
+      .write_mask_o     (repair_write_mask),
+      .write_device_o   (repair_write_device),
+      .busy_o           (repair_busy),
+      .report_valid_o   (repair_report_valid),
+      .report_ring_o    (repair_report_ring),
+      .report_o         (repair_report),
+      .report_taken_i   (repair_report_taken)
+  );
+
+  // Hold requests from the cycle a validated tag fails its parity until its repair ends, and
+  // hold the drain's frees of the ring while the repair runs
+  assign tags_unsettled = repair_busy | parity_validated_error;
+  assign journal_drain_free_hold_o = repair_busy;
 
   // Keep the ring pointers
   assign watermark_threshold = (mode_q == MODE_SPLIT) ? (cfg_i.watermark >> 1) : cfg_i.watermark;
@@ -711,8 +774,10 @@ module srr_journal
     end
   end
 
-  // Rank the errors of each ring, state errors first
+  // Rank the errors of each ring, state errors first. A repair outcome waits until it is
+  // ranked first, and a corrected one comes last because it only logs.
   always_comb begin
+    repair_report_taken = 1'b0;
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
       error_d[ring] = '0;
       error_d[ring].cause = ERR_NONE;
@@ -720,11 +785,10 @@ module srr_journal
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = ERR_JOURNAL_STATE;
         error_d[ring].validated = 1'b1;
-      end else if (parity_validated_error[ring]) begin
-        error_d[ring].valid = 1'b1;
-        error_d[ring].cause = ERR_TAG_PARITY;
-        error_d[ring].validated = 1'b1;
-        error_d[ring].addr = {parity_word_addr[ring], 2'b00};
+      end else if (repair_report_valid && (repair_report_ring == 1'(ring)) &&
+                   repair_report.uncorrectable) begin
+        error_d[ring] = repair_report;
+        repair_report_taken = 1'b1;
       end else if (merge_move && !merge_drop && (merge_q.ring == 1'(ring)) &&
                    (merge_ecc_class != ECC_CLEAN)) begin
         error_d[ring].valid = 1'b1;
@@ -736,6 +800,9 @@ module srr_journal
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = ERR_TAG_PARITY;
         error_d[ring].addr  = {parity_word_addr[ring], 2'b00};
+      end else if (repair_report_valid && (repair_report_ring == 1'(ring))) begin
+        error_d[ring] = repair_report;
+        repair_report_taken = 1'b1;
       end
     end
   end

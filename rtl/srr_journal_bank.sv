@@ -22,6 +22,9 @@ module srr_journal_bank
     input  srr_slot_t                               insert_write_slot_i,
     input  logic              [JournalRamWidth-1:0] insert_write_data_i,
     output logic                                    insert_write_grant_o,
+    input  logic                                    repair_read_valid_i,
+    input  srr_slot_t                               repair_read_slot_i,
+    output logic                                    repair_read_grant_o,
     input  srr_tag_t          [           Rows-1:0] tags_i,
     output logic                                    forward_read_data_valid_o,
     output logic                                    drain_read_data_valid_o,
@@ -63,7 +66,8 @@ module srr_journal_bank
   assign request[SOURCE_INSERT_READ] = insert_read_valid_i;
   assign request[SOURCE_INSERT_WRITE] = insert_write_valid_i;
 
-  // Grant one source per cycle in rotating order
+  // Grant one source per cycle in rotating order. A tag repair goes first and leaves the
+  // rotation where it is, since it takes one read per upset and cannot starve the drain.
   always_comb begin
     grant   = '0;
     granted = priority_q;
@@ -74,13 +78,13 @@ module srr_journal_bank
         granted = candidate;
       end
     end
-    grant[granted] = request[granted];
+    grant[granted] = request[granted] && !repair_read_valid_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       priority_q <= SOURCE_FORWARD;
-    end else if (|request) begin
+    end else if ((|request) && !repair_read_valid_i) begin
       priority_q <= source_e'(granted + 2'd1);
     end
   end
@@ -89,18 +93,23 @@ module srr_journal_bank
   assign drain_read_grant_o   = grant[SOURCE_DRAIN];
   assign insert_read_grant_o  = grant[SOURCE_INSERT_READ];
   assign insert_write_grant_o = grant[SOURCE_INSERT_WRITE];
+  assign repair_read_grant_o  = repair_read_valid_i;
 
   // Address the macro
   always_comb begin
-    unique case (granted)
-      SOURCE_FORWARD: granted_slot = forward_read_slot_i;
-      SOURCE_DRAIN: granted_slot = drain_read_slot_i;
-      SOURCE_INSERT_READ: granted_slot = insert_read_slot_i;
-      default: granted_slot = insert_write_slot_i;
-    endcase
+    if (repair_read_valid_i) begin
+      granted_slot = repair_read_slot_i;
+    end else begin
+      unique case (granted)
+        SOURCE_FORWARD: granted_slot = forward_read_slot_i;
+        SOURCE_DRAIN: granted_slot = drain_read_slot_i;
+        SOURCE_INSERT_READ: granted_slot = insert_read_slot_i;
+        default: granted_slot = insert_write_slot_i;
+      endcase
+    end
   end
 
-  assign ram_request = |request;
+  assign ram_request = (|request) || repair_read_valid_i;
   assign ram_write = grant[SOURCE_INSERT_WRITE];
   assign ram_row = granted_slot[RowBits:1];
 

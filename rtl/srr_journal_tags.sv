@@ -18,6 +18,11 @@ module srr_journal_tags
     input  srr_word_addr_t                         land_word_addr_i,
     input  srr_strb_t                              land_mask_i,
     input  logic                                   land_device_i,
+    input  logic                                   repair_valid_i,
+    input  srr_slot_t                              repair_slot_i,
+    input  srr_word_addr_t                         repair_word_addr_i,
+    input  srr_strb_t                              repair_mask_i,
+    input  logic                                   repair_device_i,
     input  logic           [JournalDepth-1:0]      newer_open_set_i,
     input  logic           [ NumContexts-1:0]      validate_i,
     input  logic           [ NumContexts-1:0]      discard_i,
@@ -28,6 +33,7 @@ module srr_journal_tags
     output logic           [ NumContexts-1:0]      parity_open_error_o,
     output logic           [ NumContexts-1:0]      parity_validated_error_o,
     output srr_word_addr_t [ NumContexts-1:0]      parity_word_addr_o,
+    output logic           [JournalDepth-1:0]      repair_candidate_o,
     output logic           [ NumContexts-1:0]      state_error_o
 );
 
@@ -48,12 +54,21 @@ module srr_journal_tags
   logic           [JournalDepth-1:0]                    freed;
   logic           [JournalDepth-1:0]                    parity_error;
   logic           [JournalDepth-1:0]                    state_mismatch;
-  logic                                                 land_parity;
+  logic           [JournalDepth-1:0]                    repair_here;
+  srr_word_addr_t                                       field_word_addr;
+  srr_strb_t                                            field_mask;
+  logic                                                 field_device;
+  logic                                                 field_parity;
 
   srr_slot_t      [ NumContexts-1:0]                    position_mask;
   srr_slot_t      [ NumContexts-1:0][DrainBurstMax-1:0] free_position;
 
-  assign land_parity = srr_tag_parity(land_word_addr_i, land_mask_i, land_device_i);
+  // Share one field write between the insert landing and the tag repair, which never write
+  // in the same cycle
+  assign field_word_addr = repair_valid_i ? repair_word_addr_i : land_word_addr_i;
+  assign field_mask = repair_valid_i ? repair_mask_i : land_mask_i;
+  assign field_device = repair_valid_i ? repair_device_i : land_device_i;
+  assign field_parity = srr_tag_parity(field_word_addr, field_mask, field_device);
 
   // Place every slot in its ring
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_place
@@ -94,6 +109,7 @@ module srr_journal_tags
 
     assign ring = slot_ring[slot];
     assign land_here[slot] = land_valid_i && !discard_i[ring] && (land_slot_i == SlotWidth'(slot));
+    assign repair_here[slot] = repair_valid_i && (repair_slot_i == SlotWidth'(slot));
 
     always_comb begin
       written_d = written_q[slot];
@@ -152,16 +168,16 @@ module srr_journal_tags
 
     srr_clock_gate u_clock_gate (
         .clk_i        (clk_i),
-        .enable_i     (land_here[slot]),
+        .enable_i     (land_here[slot] || repair_here[slot]),
         .test_enable_i(1'b0),
         .clk_o        (field_clk)
     );
 
     always_ff @(posedge field_clk) begin
-      word_addr_field_q <= land_word_addr_i;
-      mask_field_q <= land_mask_i;
-      device_field_q <= land_device_i;
-      parity_field_q <= land_parity;
+      word_addr_field_q <= field_word_addr;
+      mask_field_q <= field_mask;
+      device_field_q <= field_device;
+      parity_field_q <= field_parity;
     end
 
     assign word_addr_q[slot] = word_addr_field_q;
@@ -181,6 +197,10 @@ module srr_journal_tags
     assign parity_error[slot] = written_q[slot] && (parity_q[slot] != srr_tag_parity(
         word_addr_q[slot], mask_q[slot], device_q[slot]
     ));
+
+    // Repair a validated entry unless its free takes it away at this edge
+    assign repair_candidate_o[slot] = parity_error[slot] && validated_q[slot] && !freed[slot] &&
+        !clear_i;
   end
 
   // Check written and validated against the pointer ranges

@@ -82,6 +82,7 @@ module srr_top
   srr_journal_code_t [      NumBanks-1:0]      journal_drain_read_code;
   logic              [   NumContexts-1:0]      drain_journal_free_valid;
   logic              [   NumContexts-1:0][2:0] drain_journal_free_count;
+  logic              [   NumContexts-1:0]      journal_drain_free_hold;
   srr_tag_t          [  JournalDepth-1:0]      journal_tags;
   srr_ring_t         [   NumContexts-1:0]      journal_rings;
   logic              [   NumContexts-1:0]      journal_seq_insert_idle;
@@ -251,6 +252,7 @@ module srr_top
       .journal_drain_read_code_o        (journal_drain_read_code),
       .drain_journal_free_valid_i       (drain_journal_free_valid),
       .drain_journal_free_count_i       (drain_journal_free_count),
+      .journal_drain_free_hold_o        (journal_drain_free_hold),
       .journal_tags_o                   (journal_tags),
       .journal_rings_o                  (journal_rings),
       .seq_journal_validate_i           (seq_journal_validate),
@@ -311,6 +313,7 @@ module srr_top
       .journal_drain_read_code_i      (journal_drain_read_code),
       .drain_journal_free_valid_o     (drain_journal_free_valid),
       .drain_journal_free_count_o     (drain_journal_free_count),
+      .journal_drain_free_hold_i      (journal_drain_free_hold),
       .drain_mem_aw_valid_o           (drain_mem_aw_valid),
       .drain_mem_aw_o                 (drain_mem_aw),
       .mem_drain_aw_ready_i           (mem_drain_aw_ready),

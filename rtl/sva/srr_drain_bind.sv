@@ -11,6 +11,7 @@ bind srr_drain srr_drain_checker u_drain_checker (
     .read_pipe_valid_i({read_pipe_code_q[1].valid, read_pipe_code_q[0].valid}),
     .free_valid_i     (drain_journal_free_valid_o),
     .free_count_i     (drain_journal_free_count_o),
+    .free_hold_i      (journal_drain_free_hold_i),
     .aw_valid_i       (drain_mem_aw_valid_o),
     .aw_i             (drain_mem_aw_o),
     .aw_ready_i       (mem_drain_aw_ready_i),

@@ -13,6 +13,7 @@ module srr_drain_checker
     input logic        [              NumBanks-1:0]                     read_pipe_valid_i,
     input logic        [           NumContexts-1:0]                     free_valid_i,
     input logic        [           NumContexts-1:0][               2:0] free_count_i,
+    input logic        [           NumContexts-1:0]                     free_hold_i,
     input logic                                                         aw_valid_i,
     input srr_axi_ax_t                                                  aw_i,
     input logic                                                         aw_ready_i,
@@ -59,6 +60,8 @@ module srr_drain_checker
   logic                                          length_match;
 
   logic [     NumContexts-1:0][OccupancyWidth:0] completed_q;
+  logic [     NumContexts-1:0]                   free_owed_q;
+  logic [     NumContexts-1:0][             2:0] free_owed_count_q;
 
   assign aw_handshake = aw_valid_i && aw_ready_i;
   assign w_handshake  = w_valid_i && w_ready_i;
@@ -147,6 +150,23 @@ module srr_drain_checker
     end
   end
 
+  // Remember the free each B owes until the journal takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_owed_q <= '0;
+      free_owed_count_q <= '0;
+    end else begin
+      for (int ring = 0; ring < NumContexts; ring++) begin
+        if (b_handshake && b_ring_i == 1'(ring)) begin
+          free_owed_q[ring] <= 1'b1;
+          free_owed_count_q[ring] <= b_length_i;
+        end else if (free_valid_i[ring]) begin
+          free_owed_q[ring] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // AXI handshakes
   assert_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -222,13 +242,19 @@ module srr_drain_checker
       free_valid_i[ring] |-> (OccupancyWidth + 1)'(free_count_i[ring]) <= completed_q[ring]);
 
     assert_free_oldest_transaction :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i[ring] |-> $past(
-        b_handshake
-    ) && $past(
-        b_ring_i
-    ) == 1'(ring) && $past(
-        b_length_i
-    ) == free_count_i[ring]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i[ring] |-> free_owed_q[ring] && free_owed_count_q[ring] == free_count_i[ring]);
+
+    assert_free_not_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) free_hold_i[ring] |-> !free_valid_i[ring]);
+
+    assert_free_waits_only_while_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_owed_q[ring] && !free_hold_i[ring] |-> free_valid_i[ring]);
+
+    assert_one_free_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_handshake && b_ring_i == 1'(ring) |-> !free_owed_q[ring] || free_valid_i[ring]);
 
     assert_reads_validated_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,5 +46,11 @@ bind srr_journal srr_journal_checker #(
     .write_slot                       (write_q.slot),
     .write_word_addr                  (write_q.info.word_addr),
     .ring_claimed                     (ring_claimed),
-    .ring_allocate_position           (ring_allocate_position)
+    .ring_allocate_position           (ring_allocate_position),
+    .core_ring                        (core_ring),
+    .tags_unsettled                   (tags_unsettled),
+    .repair_busy                      (repair_busy),
+    .repair_slot                      (repair_read_slot),
+    .repair_write_valid               (repair_write_valid),
+    .repair_write_slot                (repair_write_slot)
 );

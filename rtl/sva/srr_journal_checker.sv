@@ -50,7 +50,13 @@ module srr_journal_checker
     input srr_slot_t write_slot,
     input srr_word_addr_t write_word_addr,
     input logic [NumContexts-1:0][OccupancyWidth-1:0] ring_claimed,
-    input srr_slot_t [NumContexts-1:0] ring_allocate_position
+    input srr_slot_t [NumContexts-1:0] ring_allocate_position,
+    input logic [NumCores-1:0] core_ring,
+    input logic [NumContexts-1:0] tags_unsettled,
+    input logic [NumContexts-1:0] repair_busy,
+    input srr_slot_t repair_slot,
+    input logic repair_write_valid,
+    input srr_slot_t repair_write_slot
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
@@ -62,6 +68,11 @@ module srr_journal_checker
   logic      [NumContexts-1:0]                     open_left;
   logic                                            open_duplicate;
   logic      [   NumBanks-1:0]                     bank_grant_count_ok;
+  // Only the flags of the repaired entry are checked
+  // verilator lint_off UNUSEDSIGNAL
+  srr_tag_t                                        repair_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            repair_allocation_lost_q;
 
   // Size each ring for the mode
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
@@ -113,12 +124,12 @@ module srr_journal_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake_keep && intake_store |-> !inflight_full);
 
-  // Lookup handshake holds until forwarding takes the load
+  // Lookup handshake holds until forwarding takes the load; a tag repair may pause it
   a_lookup_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     journal_forward_lookup_valid_o && !forward_journal_lookup_ready_i &&
     !seq_journal_discard_i[match_ring]
-    |=> journal_forward_lookup_valid_o && $stable(
+    |=> (journal_forward_lookup_valid_o || tags_unsettled[match_ring]) && $stable(
       journal_forward_lookup_o
   ) && $stable(
       journal_forward_lookup_match_o
@@ -250,6 +261,45 @@ module srr_journal_checker
       journal_tags_o[write_slot[SlotBits-1:0]].written &&
       !journal_tags_o[write_slot[SlotBits-1:0]].validated &&
       journal_tags_o[write_slot[SlotBits-1:0]].word_addr == write_word_addr);
+
+  // Tag repair: requests wait, frees wait, and the write goes to the allocation it started on
+  for (genvar core = 0; core < NumCores; core++) begin : g_repair_intake
+    a_intake_waits_for_repair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_port_req_ready_o[core] |-> !tags_unsettled[core_ring[core]]);
+  end
+
+  a_lookup_waits_for_repair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    journal_forward_lookup_valid_o |-> !tags_unsettled[match_ring]);
+
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_repair_free
+    a_repair_holds_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repair_busy[ring] |-> !drain_journal_free_valid_i[ring]);
+  end
+
+  assign repair_tag = journal_tags_o[repair_slot[SlotBits-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_allocation_lost_q <= 1'b0;
+    end else if (repair_busy == '0) begin
+      repair_allocation_lost_q <= 1'b0;
+    end else if (!repair_tag.written || !repair_tag.validated ||
+                 (write_land && write_allocate && write_slot == repair_slot)) begin
+      repair_allocation_lost_q <= 1'b1;
+    end
+  end
+
+  a_repair_keeps_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_busy != '0 |-> repair_tag.written && repair_tag.validated);
+
+  a_repair_writes_own_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_write_valid |-> repair_write_slot == repair_slot && !repair_allocation_lost_q &&
+      repair_tag.written && repair_tag.validated && !write_land);
 
   // At most one open entry per word address in a ring
   a_one_open_per_word :

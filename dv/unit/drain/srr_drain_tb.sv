@@ -36,6 +36,10 @@ module srr_drain_tb;
   srr_journal_code_t [    NumBanks-1:0]      read_code;
   logic              [ NumContexts-1:0]      free_valid;
   logic              [ NumContexts-1:0][2:0] free_count;
+  logic              [ NumContexts-1:0]      free_hold;
+  int unsigned                               hold_percent;
+  int unsigned                               hold_cycles;
+  int unsigned                               held_frees;
   logic              [ NumContexts-1:0]      idle;
   srr_error_t        [ NumContexts-1:0]      drain_error;
   int unsigned                               completed           [NumContexts];
@@ -95,6 +99,7 @@ module srr_drain_tb;
       .journal_drain_read_code_i      (read_code),
       .drain_journal_free_valid_o     (free_valid),
       .drain_journal_free_count_o     (free_count),
+      .journal_drain_free_hold_i      (free_hold),
       .drain_mem_aw_valid_o           (aw_valid),
       .drain_mem_aw_o                 (aw),
       .mem_drain_aw_ready_i           (aw_ready),
@@ -170,6 +175,30 @@ module srr_drain_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+  end
+
+  // Hold the frees of a ring now and then, as a tag repair in the journal does
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_hold <= '0;
+    end else begin
+      for (int ring = 0; ring < NumContexts; ring++) begin
+        if (free_hold[ring] && free_valid[ring]) begin
+          fail($sformatf("free of ring %0d while held", ring));
+        end
+        if (free_hold[ring] && u_drain.free_valid_q[ring]) begin
+          held_frees++;
+        end
+      end
+      if (free_hold != '0 && hold_cycles != 0) begin
+        hold_cycles--;
+      end else if (free_hold != '0) begin
+        free_hold <= '0;
+      end else if ($urandom_range(99) < hold_percent) begin
+        free_hold[$urandom_range(NumContexts-1)] <= 1'b1;
+        hold_cycles = $urandom_range(8, 1);
+      end
+    end
   end
 
   // Read traffic through the memory port, checked in order
@@ -305,6 +334,7 @@ module srr_drain_tb;
     outstanding_limit = limit;
     stop              = 1'b0;
     reads_enabled     = 1'b0;
+    hold_percent      = 0;
     test_failures     = 0;
     single_expected.delete();
     singles_reported     = 0;
@@ -773,6 +803,26 @@ module srr_drain_tb;
     end_test("mode_switch");
   endtask
 
+  // Hold frees at random while both rings drain; nothing may be freed early or lost
+  task automatic test_free_hold(srr_mode_e mode);
+    string name;
+    name = (mode == MODE_SPLIT) ? "free_hold_split" : "free_hold_lockstep";
+    begin_test(name, mode, 70, 70, 20, 8);
+    held_frees   = 0;
+    hold_percent = 15;
+    fork
+      produce(0, 400, 6, 5, 20, 0, -1);
+      if (mode == MODE_SPLIT) produce(1, 400, 6, 5, 20, 0, -1);
+    join
+    wait_drained();
+    hold_percent = 0;
+    $display("[%0d] drain_tb: %0d cycles with a free held", cycle, held_frees);
+    if (held_frees == 0) begin
+      fail("no free was ever held");
+    end
+    end_test(name);
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after reset
   task automatic test_reset_traffic();
     begin_test("reset_traffic", MODE_SPLIT, 70, 70, 20, 8);
@@ -819,6 +869,9 @@ module srr_drain_tb;
     ready_percent     = 100;
     write_latency     = 20;
     outstanding_limit = 8;
+    hold_percent      = 0;
+    hold_cycles       = 0;
+    held_frees        = 0;
 
     test_lockstep_burst();
     test_split_burst();
@@ -839,6 +892,8 @@ module srr_drain_tb;
     test_full_bursts(MODE_SPLIT);
     test_containment();
     test_mode_switch();
+    test_free_hold(MODE_LOCKSTEP);
+    test_free_hold(MODE_SPLIT);
     test_reset_traffic();
 
     $display("drain_tb: %0d tests, %0d failed", tests_run, failures);

@@ -52,6 +52,7 @@ module srr_journal_tb;
   srr_journal_code_t [      NumBanks-1:0]      drain_read_code;
   logic              [   NumContexts-1:0]      free_valid;
   logic              [   NumContexts-1:0][2:0] free_count;
+  logic              [   NumContexts-1:0]      free_hold;
   srr_tag_t          [  JournalDepth-1:0]      tags;
   srr_ring_t         [   NumContexts-1:0]      rings;
   logic              [   NumContexts-1:0]      validate;
@@ -91,6 +92,7 @@ module srr_journal_tb;
       .journal_drain_read_code_o        (drain_read_code),
       .drain_journal_free_valid_i       (free_valid),
       .drain_journal_free_count_i       (free_count),
+      .journal_drain_free_hold_o        (free_hold),
       .journal_tags_o                   (tags),
       .journal_rings_o                  (rings),
       .seq_journal_validate_i           (validate),
@@ -190,7 +192,12 @@ module srr_journal_tb;
   logic directed_discard;
   request_t directed_queue[$];
   srr_slot_t inject_slot;
+  int unsigned inject_bit;
   event inject_parity;
+  event inject_address;
+  logic free_block;
+  logic directed_free;
+  int unsigned held_free_cycles;
   logic trace;
   logic allow_discard;
   int unsigned validate_percent;
@@ -882,10 +889,11 @@ module srr_journal_tb;
       if (core == 0 || cfg.mode == MODE_SPLIT) begin
         if (generating && !discard[core_ring(core)]) begin
           generate_request(core);
-        end else if (core == 0 && directed_queue.size() != 0 && store_space[core] &&
+        end else if (core == 0 && directed_queue.size() != 0 &&
+                     (store_space[core] || !directed_queue[0].write) &&
                      port_queue[core].size() < PortQueueDepth) begin
+          store_reserve[core] = directed_queue[0].write;
           port_queue[core].push_back(directed_queue.pop_front());
-          store_reserve[core] = 1'b1;
         end
         if (port_queue[core].size() != 0 && $urandom_range(9) != 0) begin
           request_t request;
@@ -969,7 +977,14 @@ module srr_journal_tb;
       end
     end
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
-      if (drain_done[ring] != 0 && !discard[ring] && $urandom_range(3) == 0) begin
+      // The drain keeps a free back while the journal holds it
+      if (drain_done[ring] != 0 && free_hold[ring]) begin
+        held_free_cycles++;
+      end
+      if (drain_done[ring] != 0 && !discard[ring] && !free_hold[ring] && !free_block &&
+          (directed_free || $urandom_range(
+              3
+          ) == 0)) begin
         free_valid[ring] = 1'b1;
         free_count[ring] = 3'(drain_done[ring] > DrainBurstMax ? DrainBurstMax : drain_done[ring]);
       end
@@ -1139,6 +1154,16 @@ module srr_journal_tb;
     end
   end
 
+  // Flip one address bit of a tag entry
+  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_inject_address
+    always @(inject_address) begin
+      if (inject_slot == SlotWidth'(slot)) begin
+        dut.u_tags.g_fields[slot].word_addr_field_q[inject_bit] =
+            !dut.u_tags.g_fields[slot].word_addr_field_q[inject_bit];
+      end
+    end
+  end
+
   task automatic flip_ram_bit(srr_slot_t slot, int unsigned bit_index);
     if (slot[0]) begin
       dut.g_bank[1].u_bank.u_ram.memory[int'(slot)/2][bit_index] =
@@ -1178,7 +1203,7 @@ module srr_journal_tb;
 
   // Wait for the error of ring 0 and compare it
   task automatic expect_error(srr_error_cause_e cause, logic validated, srr_word_addr_t word_addr,
-                              string name);
+                              string name, logic uncorrectable = 1'b0, logic check_addr = 1'b1);
     int unsigned guard;
     guard = 0;
     while (!error_seen && guard < 20) begin
@@ -1188,15 +1213,18 @@ module srr_journal_tb;
     if (!error_seen) begin
       fail($sformatf("%s: no error reported", name));
     end else if (error_first.cause != cause || error_first.validated != validated ||
-                 error_first.addr != {word_addr, 2'b00}) begin
+                 error_first.uncorrectable != uncorrectable ||
+                 (check_addr && error_first.addr != {word_addr, 2'b00})) begin
       fail($sformatf(
-           "%s: cause %0d validated %0d addr %h, expected %0d %0d %h",
+           "%s: cause %0d validated %0d uncorrectable %0d addr %h, expected %0d %0d %0d %h",
            name,
            error_first.cause,
            error_first.validated,
+           error_first.uncorrectable,
            error_first.addr,
            cause,
            validated,
+           uncorrectable,
            {
              word_addr, 2'b00
            }
@@ -1262,7 +1290,7 @@ module srr_journal_tb;
     pulse_sequencer(1'b0, 1'b1);
     expect_quiet("tag parity after the discard");
 
-    // Report a tag parity error in a validated entry
+    // Repair a flipped parity bit of a validated entry
     word_addr = srr_word_addr_t'(32'h620);
     slot = position_slot(1'b0, model_tail[0]);
     send_store(word_addr, 4'b1111, 32'hcafe_f00d);
@@ -1270,9 +1298,11 @@ module srr_journal_tb;
     error_seen  = 1'b0;
     inject_slot = slot;
     ->inject_parity;
-    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "tag parity in a validated entry");
-    ->inject_parity;
-    expect_quiet("tag parity repaired by hand");
+    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "tag parity bit in a validated entry");
+    expect_quiet("tag parity bit repaired");
+    check_ring(1'b0);
+
+    repair_with_waiting_load();
 
     // Report a written bit that disagrees with the pointers
     slot = position_slot(1'b0, (model_tail[0] + 3) % ring_size());
@@ -1283,9 +1313,196 @@ module srr_journal_tb;
     expect_quiet("written bit cleared by hand");
     skip_ring_checks = 1'b0;
 
+    repair_around_free(1'b0);
+    repair_around_free(1'b1);
+    repair_uncorrectable();
     expect_errors = 1'b0;
+  endtask
+
+  // Hold a load at the lookup while a validated tag of its word is repaired
+  task automatic repair_with_waiting_load();
+    srr_slot_t      slot;
+    srr_word_addr_t word_addr;
+    request_t       load_request;
+    int unsigned    waited;
+    int unsigned    checked;
+    logic           looked_up;
+    word_addr = srr_word_addr_t'(32'h640);
+    slot = position_slot(1'b0, model_tail[0]);
+    send_store(word_addr, 4'b1111, 32'h1357_9bdf);
+    pulse_sequencer(1'b1, 1'b0);
+
+    // Park the load in the match stage
+    lookup_ready_percent = 0;
+    load_request.write = 1'b0;
+    load_request.device = 1'b0;
+    load_request.word_addr = word_addr;
+    load_request.strb = 4'b1111;
+    load_request.data = '0;
+    directed_queue.push_back(load_request);
+    for (int cycle = 0; cycle < 50 && port_expected[0].size() == 0; cycle++) begin
+      step();
+    end
+    step();
+    if (!lookup_valid) begin
+      fail("repair with a waiting load: the load is not at the lookup");
+    end
+
+    // Flip an address bit, then let forwarding take lookups again
+    error_seen = 1'b0;
+    skip_ring_checks = 1'b1;
+    checked = stat_loads_checked;
+    inject_slot = slot;
+    inject_bit = 4;
+    ->inject_address;
+    lookup_ready_percent = 100;
+    waited = 0;
+    looked_up = 1'b0;
+    for (int cycle = 0; cycle < 40 && !looked_up; cycle++) begin
+      step();
+      if (lookup_ready && !lookup_valid) begin
+        waited++;
+      end
+      if (seen_lookup) begin
+        looked_up = 1'b1;
+        if (tags[slot].word_addr != word_addr) begin
+          fail("repair with a waiting load: lookup handed over before the repair");
+        end
+      end
+    end
+    if (!looked_up || waited == 0) begin
+      fail(
+          $sformatf(
+          "repair with a waiting load: lookup taken %0d after %0d waiting cycles", looked_up, waited
+          ));
+    end
+    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "address bit in a validated entry");
+    for (int cycle = 0; cycle < 40 && stat_loads_checked == checked; cycle++) begin
+      step();
+    end
+    if (stat_loads_checked == checked) begin
+      fail("repair with a waiting load: the load was not answered");
+    end
+    skip_ring_checks = 1'b0;
+    expect_quiet("address bit repaired");
+    check_ring(1'b0);
+    $display("journal: repair held the lookup for %0d cycles", waited);
+  endtask
+
+  // Fill the ring, drain-read every entry, then flip the head entry's tag around its free while a
+  // store waits to reallocate the head slot. With at_free set the free lands at the edge that
+  // follows the flip, so the entry leaves and is not repaired; otherwise the free comes later and
+  // must wait for the repair.
+  task automatic repair_around_free(logic at_free);
+    srr_slot_t      slot;
+    srr_word_addr_t head_word;
+    request_t       waiting_store;
+    int unsigned    held_before;
+    int unsigned    guard;
+    string          name;
+    name = at_free ? "flip at the free" : "free during the repair";
     set_traffic(0, 0, 5, 100, 75, 1);
     quiesce();
+    set_traffic(0, 0, 0, 100, 100, 1);
+    free_block = 1'b1;
+    slot = position_slot(1'b0, model_head[0]);
+    head_word = srr_word_addr_t'(32'h700);
+    for (int index = 0; index < int'(ring_size()); index++) begin
+      send_store(srr_word_addr_t'(32'h700 + index), 4'b1111, 32'h7700_0000 + index);
+    end
+    pulse_sequencer(1'b1, 1'b0);
+    guard = 0;
+    while (drain_done[0] != ring_size() && guard < 4 * ring_size() + 100) begin
+      step();
+      guard++;
+    end
+    if (drain_done[0] != ring_size() || model_count[0] != ring_size()) begin
+      fail($sformatf("%s: ring holds %0d, %0d read", name, model_count[0], drain_done[0]));
+    end
+
+    // A store waits for the slot at the head
+    waiting_store.write = 1'b1;
+    waiting_store.device = 1'b0;
+    waiting_store.word_addr = srr_word_addr_t'(32'h7ff0);
+    waiting_store.strb = 4'b1111;
+    waiting_store.data = 32'h5eed_0001;
+    directed_queue.push_back(waiting_store);
+    step();
+    step();
+
+    error_seen = 1'b0;
+    skip_ring_checks = 1'b1;
+    held_before = held_free_cycles;
+    inject_slot = slot;
+    inject_bit = 2;
+    if (at_free) begin
+      // Present the free in the flip's own cycle
+      free_block = 1'b0;
+      directed_free = 1'b1;
+      step();
+      ->inject_address;
+      directed_free = 1'b0;
+    end else begin
+      ->inject_address;
+      step();
+      free_block = 1'b0;
+    end
+
+    guard = 0;
+    while ((directed_queue.size() != 0 || port_queue[0].size() != 0 || !insert_idle[0]) &&
+           guard < 200) begin
+      step();
+      guard++;
+    end
+    step();
+    step();
+    if (at_free) begin
+      if (error_seen || held_free_cycles != held_before) begin
+        fail($sformatf("%s: a freed entry was repaired", name));
+      end
+    end else begin
+      expect_error(ERR_TAG_PARITY, 1'b1, head_word, name);
+      if (held_free_cycles == held_before) begin
+        fail($sformatf("%s: no free was held", name));
+      end
+    end
+    if (tags[slot].word_addr != waiting_store.word_addr || !tags[slot].written ||
+        tags[slot].validated) begin
+      fail($sformatf(
+           "%s: head slot holds %h, expected the new store %h",
+           name,
+           tags[slot].word_addr,
+           waiting_store.word_addr
+           ));
+    end
+    skip_ring_checks = 1'b0;
+    check_ring(1'b0);
+    $display("journal: %s, frees held %0d cycles", name, held_free_cycles - held_before);
+    set_traffic(0, 0, 5, 100, 75, 1);
+    quiesce();
+  endtask
+
+  // A data error beside the flipped tag makes the repair decode uncorrectable. The ring stays
+  // frozen afterwards, so this case comes last.
+  task automatic repair_uncorrectable();
+    srr_slot_t      slot;
+    srr_word_addr_t word_addr;
+    word_addr = srr_word_addr_t'(32'h660);
+    slot = position_slot(1'b0, model_tail[0]);
+    set_traffic(0, 0, 0, 100, 0, 1);
+    send_store(word_addr, 4'b1111, 32'h2468_ace0);
+    pulse_sequencer(1'b1, 1'b0);
+    error_seen = 1'b0;
+    skip_ring_checks = 1'b1;
+    flip_ram_bit(slot, 13);
+    inject_slot = slot;
+    inject_bit  = 6;
+    ->inject_address;
+    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "uncorrectable repair decode", 1'b1, 1'b0);
+    repeat (4) step();
+    if (!free_hold[0]) begin
+      fail("uncorrectable repair decode: frees of the ring are not held");
+    end
   endtask
 
   initial begin
@@ -1340,6 +1557,10 @@ module srr_journal_tb;
     directed_validate = 1'b0;
     directed_discard = 1'b0;
     allow_discard = 1'b1;
+    free_block = 1'b0;
+    directed_free = 1'b0;
+    held_free_cycles = 0;
+    inject_bit = 0;
     reset_model();
 
     repeat (3) @(negedge clk);

@@ -8,6 +8,7 @@ rtl/srr_journal_ring.sv
 rtl/srr_journal_tags.sv
 rtl/srr_journal_inflight.sv
 rtl/srr_journal_bank.sv
+rtl/srr_journal_repair.sv
 rtl/srr_journal.sv
 rtl/sva/srr_journal_checker.sv
 rtl/sva/srr_journal_bind.sv

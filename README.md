@@ -25,7 +25,8 @@ point.
   AXI requests are compared, one 128-entry journal) and split (each core has its own context and a
   64-entry ring).
 - Store journal with a two-stage address match, an in-flight store table, coalescing with
-  read-merge, flash validate and discard, tag parity and a pointer cross-check.
+  read-merge, flash validate and discard, tag parity with repair of validated tags, and a
+  pointer cross-check.
 - Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
   validated entry and memory.
 - Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
