@@ -242,7 +242,7 @@ The results in the table come from these runs.
        shared 8-core machine it took 535 seconds, past the 300-second limit, so ``make model``
        counted it as failed there.
    * - ``make unit-drain``
-     - Pass, 26 tests. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988 beats per
+     - Pass, 30 tests, two of them with the journal holding frees at random. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988 beats per
        cycle in lockstep, 0.995 in split mode.
    * - ``make unit-forward``
      - Pass. Shortest lookup to answer: 2 cycles for in-flight bytes only, 5 for one read or two
@@ -258,7 +258,8 @@ The results in the table come from these runs.
        ``registers`` (the self-test result slots read 0), ``device_once`` (R8) and
        ``reset_traffic`` (requests presented after a reset enter the journal, and core 1
        receives core 0's response IDs). ``random`` fails as described in R7. The reference
-       model measured at most 23 cycles from abort to the last restart.
+       model measured at most 23 cycles from abort to the last restart. ``reset_traffic`` was
+       fixed afterwards and passes when run alone (``make dv-run TEST=reset_traffic``, seed 18).
    * - ``make perf``
      - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.08% on each core, which
        fails the target. Split mode took 3,909 watermark VPs and 2 interval VPs, with no
