@@ -882,6 +882,10 @@ Requests that meet
    * - A drain, a load lookup and an insert on one SRAM bank in one cycle
      - The bank serves one access per cycle. The order of service is free, but the drain is
        never starved while the journal is full, and no result changes.
+   * - A tag parity error in a validated entry while loads, stores and the drain use its ring
+     - The ring's requests wait until the tag has been repaired, and so does the freeing of any
+       of its entries by a B response, so BREADY of the memory port may stay low for a few
+       cycles. No result changes. An entry freed in the cycle of the upset is not repaired.
    * - A write to an RWC register outside the configuration window
      - PSLVERR. The register keeps its value.
    * - COMMAND.DRAIN during a rollback
