@@ -249,7 +249,9 @@ The results in the table come from these runs.
        reads in different banks, 6 for two reads in one bank, 4 for memory answering in 2.
    * - ``make unit-journal``
      - Pass at depth 128, with 372 in-flight bypasses, 145 waits for a merge and 1,101 cycles
-       with a full in-flight table. Pass at depth 32.
+       with a full in-flight table. Pass at depth 32. In the tag repair cases the repair held a
+       waiting load for 3 cycles and the drain's frees for 3 cycles, and a flip in the cycle of
+       the free left no repair.
    * - ``make unit-checkpoint``, ``make unit-sequencer``, ``make unit-coreside``,
        ``make unit-hsiao``
      - Pass
