@@ -24,12 +24,14 @@ rtl/srr_hsiao_enc.sv
 rtl/srr_journal.sv
 rtl/srr_journal_bank.sv
 rtl/srr_journal_inflight.sv
+rtl/srr_journal_repair.sv
 rtl/srr_journal_ring.sv
 rtl/srr_journal_tags.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_mem_port.sv
 rtl/srr_mem_port_skid.sv
 rtl/srr_ram_1p.sv
+rtl/srr_ready_after_reset.sv
 rtl/srr_reset_sync.sv
 rtl/srr_sequencer.sv
 rtl/srr_sequencer_context.sv

@@ -52,6 +52,8 @@ module srr_top
   logic              [      NumCores-1:0]      port_seq_device_load;
   logic              [      NumCores-1:0]      port_apb_full_stall;
   logic              [      NumCores-1:0]      lockstep_port_device_checked;
+  logic              [      NumCores-1:0]      port_context_idle;
+  logic              [      NumCores-1:0]      port_squash;
 
   // Commit interface
   logic              [      NumCores-1:0]      commit_store_valid;
@@ -80,6 +82,7 @@ module srr_top
   srr_journal_code_t [      NumBanks-1:0]      journal_drain_read_code;
   logic              [   NumContexts-1:0]      drain_journal_free_valid;
   logic              [   NumContexts-1:0][2:0] drain_journal_free_count;
+  logic              [   NumContexts-1:0]      journal_drain_free_hold;
   srr_tag_t          [  JournalDepth-1:0]      journal_tags;
   srr_ring_t         [   NumContexts-1:0]      journal_rings;
   logic              [   NumContexts-1:0]      journal_seq_insert_idle;
@@ -157,6 +160,16 @@ module srr_top
       .rst_no(rst_n)
   );
 
+  // Answer requests with no side effect while the context of the port does not run, as in a
+  // rollback. In lockstep core 1 then leaves the mirror and is answered by its own port.
+  for (genvar core = 0; core < NumCores; core++) begin : g_port_squash
+    srr_ctx_state_e owner_state;
+    assign owner_state = (cfg.mode == MODE_SPLIT) ? seq_apb_ctx_state[core] : seq_apb_ctx_state[0];
+    assign port_context_idle[core] = (owner_state == CTX_HALTED) ||
+        (owner_state == CTX_DRAINED) || (owner_state == CTX_ESCALATED);
+    assign port_squash[core] = seq_port_squash[core] || port_context_idle[core];
+  end
+
   // Lockstep AXI mirror and request compare
   srr_lockstep_axi u_lockstep_axi (
       .clk_i                         (clk_i),
@@ -172,7 +185,7 @@ module srr_top
       .lockstep_commit_store_valid_o (commit_store_valid),
       .lockstep_commit_store_o       (commit_store),
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
-      .seq_lockstep_squash_i         (seq_port_squash),
+      .seq_lockstep_squash_i         (port_squash),
       .lockstep_seq_error_o          (lockstep_seq_error)
   );
 
@@ -196,7 +209,7 @@ module srr_top
         .port_commit_store_o           (port_commit_store[core]),
         .lockstep_port_device_checked_i(lockstep_port_device_checked[core]),
         .seq_port_hold_writes_i        (seq_port_hold_writes[core]),
-        .seq_port_squash_i             (seq_port_squash[core]),
+        .seq_port_squash_i             (port_squash[core]),
         .seq_port_device_go_i          (seq_port_device_go[core]),
         .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
         .port_seq_device_load_o        (port_seq_device_load[core]),
@@ -251,6 +264,7 @@ module srr_top
       .journal_drain_read_code_o        (journal_drain_read_code),
       .drain_journal_free_valid_i       (drain_journal_free_valid),
       .drain_journal_free_count_i       (drain_journal_free_count),
+      .journal_drain_free_hold_o        (journal_drain_free_hold),
       .journal_tags_o                   (journal_tags),
       .journal_rings_o                  (journal_rings),
       .seq_journal_validate_i           (seq_journal_validate),
@@ -316,6 +330,7 @@ module srr_top
       .journal_drain_read_code_i      (journal_drain_read_code),
       .drain_journal_free_valid_o     (drain_journal_free_valid),
       .drain_journal_free_count_o     (drain_journal_free_count),
+      .journal_drain_free_hold_i      (journal_drain_free_hold),
       .drain_mem_aw_valid_o           (drain_mem_aw_valid),
       .drain_mem_aw_o                 (drain_mem_aw),
       .mem_drain_aw_ready_i           (mem_drain_aw_ready),

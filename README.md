@@ -25,7 +25,8 @@ point.
   AXI requests are compared, one 128-entry journal) and split (each core has its own context and a
   64-entry ring).
 - Store journal with a two-stage address match, an in-flight store table, coalescing with
-  read-merge, flash validate and discard, tag parity and a pointer cross-check.
+  read-merge, flash validate and discard, tag parity with repair of validated tags, and a
+  pointer cross-check.
 - Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
   validated entry and memory.
 - Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
@@ -102,10 +103,8 @@ as KNOWN without failing.
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
-| `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
 | Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
 | A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
-| Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
 | Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
 | Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
 | Coverage, formal and mutant targets | not built | The 30 mutant rows are drawn and committed in `dv/mutants/mutants.tsv`, but their runs are not finished and no mutant target is in CI yet; coverage and SymbiYosys proofs are not started |
