@@ -700,4 +700,3 @@ review names the tests and runs that show them.
   any other read, and the re-executed load reads the device again.
 * An accepted device store is not a VP trigger, and later stores are not held behind an open
   device entry. A second device store to a word in one epoch allocates a second open entry.
-* The tag repair decoder has no self-test input, so its result slot (ST_J_RESULT5) reads 0.

@@ -352,8 +352,7 @@ Slot ST_J_RESULTk                   ST_C_RESULTk
 ==== ============================== =================================================
 
 A slot that is not used reads 0. The restore streamer and the scrubber of a checkpoint file share
-one decoder per word, so each of those slots covers both. Slot 5 reads 0 while tag repair of
-validated entries is not built.
+one decoder per word, so each of those slots covers both.
 
 The syndrome is the sum of the H-matrix columns of the flipped positions. The columns of the
 info bits are the constant tables of ``srr_hsiao_pkg`` (``HsiaoJournalColumns`` and

@@ -44,6 +44,7 @@ module srr_journal
     output srr_error_t        [   NumContexts-1:0]      journal_seq_error_o,
     input  srr_st_journal_t                             apb_journal_selftest_i,
     output srr_st_verdict_t                             journal_apb_selftest_merge_o,
+    output srr_st_verdict_t                             journal_apb_selftest_repair_o,
     output logic              [OccupancyWidth-1:0]      journal_apb_occupancy_o
 );
 
@@ -704,26 +705,28 @@ module srr_journal
   srr_journal_repair #(
       .JournalDepth(JournalDepth)
   ) u_repair (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .mode_i           (mode_q),
-      .candidate_i      (repair_candidate),
-      .tags_i           (tags),
-      .read_valid_o     (repair_read_valid),
-      .read_slot_o      (repair_read_slot),
-      .read_grant_i     (repair_read_grant),
-      .ram_rdata_i      (bank_rdata),
-      .write_block_i    (write_land),
-      .write_valid_o    (repair_write_valid),
-      .write_slot_o     (repair_write_slot),
-      .write_word_addr_o(repair_write_word_addr),
-      .write_mask_o     (repair_write_mask),
-      .write_device_o   (repair_write_device),
-      .busy_o           (repair_busy),
-      .report_valid_o   (repair_report_valid),
-      .report_ring_o    (repair_report_ring),
-      .report_o         (repair_report),
-      .report_taken_i   (repair_report_taken)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mode_i            (mode_q),
+      .candidate_i       (repair_candidate),
+      .tags_i            (tags),
+      .read_valid_o      (repair_read_valid),
+      .read_slot_o       (repair_read_slot),
+      .read_grant_i      (repair_read_grant),
+      .ram_rdata_i       (bank_rdata),
+      .write_block_i     (write_land),
+      .write_valid_o     (repair_write_valid),
+      .write_slot_o      (repair_write_slot),
+      .write_word_addr_o (repair_write_word_addr),
+      .write_mask_o      (repair_write_mask),
+      .write_device_o    (repair_write_device),
+      .busy_o            (repair_busy),
+      .report_valid_o    (repair_report_valid),
+      .report_ring_o     (repair_report_ring),
+      .report_o          (repair_report),
+      .report_taken_i    (repair_report_taken),
+      .selftest_i        (apb_journal_selftest_i),
+      .selftest_verdict_o(journal_apb_selftest_repair_o)
   );
 
   // Hold requests from the cycle a validated tag fails its parity until its repair ends, and

@@ -5,26 +5,28 @@ module srr_journal_repair
 #(
     parameter int unsigned JournalDepth = srr_pkg::JournalEntries
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  srr_mode_e                                              mode_i,
-    input  logic           [JournalDepth-1:0]                      candidate_i,
-    input  srr_tag_t       [JournalDepth-1:0]                      tags_i,
-    output logic           [    NumBanks-1:0]                      read_valid_o,
-    output srr_slot_t                                              read_slot_o,
-    input  logic           [    NumBanks-1:0]                      read_grant_i,
-    input  logic           [    NumBanks-1:0][JournalRamWidth-1:0] ram_rdata_i,
-    input  logic                                                   write_block_i,
-    output logic                                                   write_valid_o,
-    output srr_slot_t                                              write_slot_o,
-    output srr_word_addr_t                                         write_word_addr_o,
-    output srr_strb_t                                              write_mask_o,
-    output logic                                                   write_device_o,
-    output logic           [ NumContexts-1:0]                      busy_o,
-    output logic                                                   report_valid_o,
-    output logic                                                   report_ring_o,
-    output srr_error_t                                             report_o,
-    input  logic                                                   report_taken_i
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  srr_mode_e                                               mode_i,
+    input  logic            [JournalDepth-1:0]                      candidate_i,
+    input  srr_tag_t        [JournalDepth-1:0]                      tags_i,
+    output logic            [    NumBanks-1:0]                      read_valid_o,
+    output srr_slot_t                                               read_slot_o,
+    input  logic            [    NumBanks-1:0]                      read_grant_i,
+    input  logic            [    NumBanks-1:0][JournalRamWidth-1:0] ram_rdata_i,
+    input  logic                                                    write_block_i,
+    output logic                                                    write_valid_o,
+    output srr_slot_t                                               write_slot_o,
+    output srr_word_addr_t                                          write_word_addr_o,
+    output srr_strb_t                                               write_mask_o,
+    output logic                                                    write_device_o,
+    output logic            [ NumContexts-1:0]                      busy_o,
+    output logic                                                    report_valid_o,
+    output logic                                                    report_ring_o,
+    output srr_error_t                                              report_o,
+    input  logic                                                    report_taken_i,
+    input  srr_st_journal_t                                         selftest_i,
+    output srr_st_verdict_t                                         selftest_verdict_o
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
@@ -58,6 +60,7 @@ module srr_journal_repair
   // verilator lint_on UNUSEDSIGNAL
   srr_ecc_class_e                            ecc_class;
   logic                                      decode_done;
+  srr_journal_code_t                         decode_code;
 
   // Pick the lowest entry that needs a repair
   always_comb begin
@@ -124,17 +127,26 @@ module srr_journal_repair
     end
   end
 
+  // Take the self-test word on the registered side, like the merge decoder
+  assign decode_code = selftest_i.enable ? selftest_i.code : code_q;
+
   srr_hsiao_dec #(
       .InfoWidth (JournalInfoWidth),
       .CheckWidth(JournalCheckWidth)
   ) u_repair_dec (
-      .info_i     (code_q.info),
-      .check_i    (code_q.check),
+      .info_i     (decode_code.info),
+      .check_i    (decode_code.check),
       .info_o     (corrected_info),
       .check_o    (corrected_check),
       .syndrome_o (syndrome),
       .ecc_class_o(ecc_class)
   );
+
+  assign selftest_verdict_o = '{
+          ecc_class: ecc_class,
+          data_match: corrected_info == selftest_i.pattern,
+          syndrome: syndrome
+      };
 
   // Keep the outcome until the journal reports it
   assign decode_done = (state_q == REPAIR_DECODE) && (state_d != REPAIR_DECODE);

@@ -352,6 +352,7 @@ package srr_pkg;
   localparam int unsigned SelftestJournalForward = 0;
   localparam int unsigned SelftestJournalDrain = 2;
   localparam int unsigned SelftestJournalMerge = 4;
+  localparam int unsigned SelftestJournalRepair = 5;
   localparam int unsigned SelftestCheckpointFile = 0;
 
   // Self-test words broadcast to the checkers of each code

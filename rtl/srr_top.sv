@@ -148,6 +148,7 @@ module srr_top
   srr_st_verdict_t   [      NumBanks-1:0]      forward_apb_selftest;
   srr_st_verdict_t   [      NumBanks-1:0]      drain_apb_selftest;
   srr_st_verdict_t                             journal_apb_selftest_merge;
+  srr_st_verdict_t                             journal_apb_selftest_repair;
   srr_st_verdict_t   [      NumCores-1:0][1:0] checkpoint_apb_selftest;
   srr_st_verdict_t   [ SelftestSlots-1:0]      journal_apb_selftest;
   srr_st_verdict_t   [ SelftestSlots-1:0]      checkpoint_apb_selftest_slots;
@@ -276,7 +277,8 @@ module srr_top
       .journal_seq_error_o              (journal_seq_error),
       .journal_apb_occupancy_o          (journal_apb_occupancy),
       .apb_journal_selftest_i           (apb_selftest.journal),
-      .journal_apb_selftest_merge_o     (journal_apb_selftest_merge)
+      .journal_apb_selftest_merge_o     (journal_apb_selftest_merge),
+      .journal_apb_selftest_repair_o    (journal_apb_selftest_repair)
   );
 
   // Load forwarding
@@ -468,7 +470,8 @@ module srr_top
       journal_apb_selftest[SelftestJournalForward+bank] = forward_apb_selftest[bank];
       journal_apb_selftest[SelftestJournalDrain+bank]   = drain_apb_selftest[bank];
     end
-    journal_apb_selftest[SelftestJournalMerge] = journal_apb_selftest_merge;
+    journal_apb_selftest[SelftestJournalMerge]  = journal_apb_selftest_merge;
+    journal_apb_selftest[SelftestJournalRepair] = journal_apb_selftest_repair;
     for (int file = 0; file < NumCores; file++) begin
       for (int port = 0; port < 2; port++) begin
         checkpoint_apb_selftest_slots[SelftestCheckpointFile+2*file+port] =

@@ -11,10 +11,10 @@ from kyupy.logic_sim import LogicSim2V
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "scripts"))
 from gen_hsiao import build_columns  # noqa: E402
 
-# Decoder instances in the block: forwarding and drain banks and the merge, then two words of
+# Decoder instances in the block: forwarding and drain banks, merge and tag repair, then two words of
 # each checkpoint file. Every instance of a code gets the same word and is the same netlist, so the
 # netlist holds one of each and its faults count once per instance.
-INSTANCES = {"journal_verdict_o": 5, "checkpoint_verdict_o": 4, "compare_mismatch_o": 1}
+INSTANCES = {"journal_verdict_o": 6, "checkpoint_verdict_o": 4, "compare_mismatch_o": 1}
 NUM_JOURNAL, NUM_CHECKPOINT = 1, 1
 JOURNAL = (67, 8)
 CHECKPOINT = (32, 7)

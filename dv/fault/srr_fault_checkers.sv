@@ -17,7 +17,7 @@ module srr_fault_checkers
     output logic                                                           compare_mismatch_o
 );
 
-  // Journal decoders: forwarding banks 0 and 1, drain banks 0 and 1, merge
+  // Journal decoders: forwarding banks 0 and 1, drain banks 0 and 1, merge, tag repair
   for (genvar index = 0; index < NumJournal; index++) begin : g_journal
     srr_journal_code_t                         code;
     srr_journal_info_t                         info;

@@ -928,7 +928,7 @@ module srr_tests;
   localparam int unsigned StCheckpointCheck = 7;
   localparam int unsigned StCheckpointInfo = 32;
   localparam int unsigned StRecordBits = 204;
-  localparam int unsigned StJournalSlots = 5;
+  localparam int unsigned StJournalSlots = 6;
   localparam int unsigned StCheckpointSlots = 4;
 
   typedef logic [StJournalInfo+StJournalCheck-1:0] st_code_t;

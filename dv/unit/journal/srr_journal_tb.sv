@@ -104,7 +104,8 @@ module srr_journal_tb;
       .journal_seq_error_o              (errors),
       .journal_apb_occupancy_o          (occupancy),
       .apb_journal_selftest_i           ('0),
-      .journal_apb_selftest_merge_o     ()
+      .journal_apb_selftest_merge_o     (),
+      .journal_apb_selftest_repair_o    ()
   );
 
   // Reference model of the rings, indexed by ring position
