@@ -91,6 +91,7 @@ module srr_tb_top;
     end
     apb_override = 1'b0;
     apb_override_req = '0;
+    perf_counting = 1'b0;
   end
 
   // Route the cores to the block or to the ideal port
@@ -701,11 +702,169 @@ module srr_tb_top;
     end
   endtask
 
+  // Stall counters of the perf run, by cause, from the core ports and a few named signals
+  bit perf_counting;
+  longint unsigned perf_cycles[NumCores];
+  longint unsigned stall_hold[NumCores];
+  longint unsigned stall_space[NumCores];
+  longint unsigned stall_queue[NumCores];
+  longint unsigned stall_write_other[NumCores];
+  longint unsigned stall_read_ready[NumCores];
+  longint unsigned stall_load_wait[NumCores];
+  longint unsigned intake_lost[NumCores];
+  longint unsigned intake_taken[NumCores];
+  int unsigned reads_open[NumCores];
+  longint unsigned vp_taken[NumContexts];
+  longint unsigned vp_deferred[NumContexts];
+  longint unsigned vp_block_queue[NumContexts];
+  longint unsigned vp_block_insert[NumContexts];
+  longint unsigned vp_block_decode[NumContexts];
+  longint unsigned vp_block_pending[NumContexts];
+  longint unsigned vp_block_error[NumContexts];
+
+  task automatic clear_perf_counters();
+    for (int core = 0; core < NumCores; core++) begin
+      perf_cycles[core] = 0;
+      stall_hold[core] = 0;
+      stall_space[core] = 0;
+      stall_queue[core] = 0;
+      stall_write_other[core] = 0;
+      stall_read_ready[core] = 0;
+      stall_load_wait[core] = 0;
+      intake_lost[core] = 0;
+      intake_taken[core] = 0;
+    end
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      vp_taken[ctx] = 0;
+      vp_deferred[ctx] = 0;
+      vp_block_queue[ctx] = 0;
+      vp_block_insert[ctx] = 0;
+      vp_block_decode[ctx] = 0;
+      vp_block_pending[ctx] = 0;
+      vp_block_error[ctx] = 0;
+    end
+  endtask
+
+  // Classify each cycle of a running core that does not move its request on
+  for (genvar core = 0; core < NumCores; core++) begin : gen_stall
+    logic write_wait;
+    logic read_wait;
+    logic port_queue_full;
+    assign write_wait = core_axi_req[core].aw_valid && !core_axi_rsp[core].aw_ready;
+    assign read_wait = core_axi_req[core].ar_valid && !core_axi_rsp[core].ar_ready;
+    assign port_queue_full = u_dut.g_port[core].u_core_port.queue_full;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads_open[core] <= 0;
+      end else begin
+        reads_open[core] <= reads_open[core] +
+            32'(core_axi_req[core].ar_valid && core_axi_rsp[core].ar_ready) -
+            32'(core_axi_rsp[core].r_valid && core_axi_req[core].r_ready);
+        if (perf_counting && !bypass) begin
+          if (u_dut.port_journal_req_valid[core]) begin
+            if (u_dut.journal_port_req_ready[core]) begin
+              intake_taken[core]++;
+            end else if (u_dut.journal_port_req_ready[1-core]) begin
+              intake_lost[core]++;
+            end
+          end
+        end
+        if (perf_counting && !bypass && commits[core] != 0 && !at_halt[core]) begin
+          perf_cycles[core]++;
+          if (write_wait) begin
+            if (u_dut.seq_port_hold_writes[core]) begin
+              stall_hold[core]++;
+            end else if (!u_dut.journal_port_store_space[core]) begin
+              stall_space[core]++;
+            end else if (port_queue_full) begin
+              stall_queue[core]++;
+            end else begin
+              stall_write_other[core]++;
+            end
+          end else if (read_wait) begin
+            stall_read_ready[core]++;
+          end else if (reads_open[core] != 0) begin
+            stall_load_wait[core]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the cycles in which a VP trigger waits, by each condition that holds it off
+  for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : gen_vp_wait
+    always @(posedge clk) begin
+      if (perf_counting && !bypass && context_cores(ctx) != '0 &&
+          u_dut.u_sequencer.g_context[ctx].u_context.live) begin
+        if (u_dut.u_sequencer.g_context[ctx].u_context.vp_o) begin
+          vp_taken[ctx]++;
+        end else if (u_dut.u_sequencer.g_context[ctx].u_context.trigger) begin
+          vp_deferred[ctx]++;
+          if (!u_dut.u_sequencer.g_context[ctx].u_context.queue_ready_i) vp_block_queue[ctx]++;
+          if (!u_dut.u_sequencer.g_context[ctx].u_context.insert_idle_i) vp_block_insert[ctx]++;
+          if (u_dut.u_sequencer.g_context[ctx].u_context.decode_busy_i) vp_block_decode[ctx]++;
+          if (!u_dut.u_sequencer.g_context[ctx].u_context.pending_empty_i) begin
+            vp_block_pending[ctx]++;
+          end
+          if (u_dut.u_sequencer.g_context[ctx].u_context.error_i ||
+              u_dut.u_sequencer.g_context[ctx].u_context.escalate_i) begin
+            vp_block_error[ctx]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Print the stall and VP tables of the perf run
+  task automatic report_stalls(input longint unsigned ideal_cycles[NumCores]);
+    note("perf: stall cycles by cause, from the first commit to halt");
+    note("perf:   core  cycles  over ideal  deferral hold  journal space  port queue  other AW/W  AR low  load wait  intake lost");
+    for (int core = 0; core < NumCores; core++) begin
+      if (!core_runs(core)) begin
+        continue;
+      end
+      note($sformatf(
+           "perf:   %4d %7d %11d %14d %14d %11d %11d %7d %10d %12d",
+           core,
+           perf_cycles[core],
+           longint'(perf_cycles[core]) - longint'(ideal_cycles[core]),
+           stall_hold[core],
+           stall_space[core],
+           stall_queue[core],
+           stall_write_other[core],
+           stall_read_ready[core],
+           stall_load_wait[core],
+           intake_lost[core]
+           ));
+    end
+    note("perf: intake lost counts the cycles in which the core's journal request waited while the other core's was taken");
+    note("perf: VP trigger cycles without a VP, by each condition that held it off");
+    note("perf:   context  VPs  deferred  port queue  insert  decode  pending store  error");
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      if (context_cores(ctx) == '0) begin
+        continue;
+      end
+      note($sformatf(
+           "perf:   %7d %4d %9d %11d %7d %7d %14d %6d",
+           ctx,
+           vp_taken[ctx],
+           vp_deferred[ctx],
+           vp_block_queue[ctx],
+           vp_block_insert[ctx],
+           vp_block_decode[ctx],
+           vp_block_pending[ctx],
+           vp_block_error[ctx]
+           ));
+    end
+  endtask
+
   // Perf stream on the ideal port, then through the block
   task automatic run_perf();
     real ideal[NumCores];
     real measured[NumCores];
     real loss;
+    longint unsigned ideal_cycles[NumCores];
     bit saved_bypass;
     saved_bypass = bypass;
     u_mem.set_write_latency(20);
@@ -722,13 +881,21 @@ module srr_tb_top;
     check_final();
     measure_rates(ideal);
 
+    for (int core = 0; core < NumCores; core++) begin
+      ideal_cycles[core] = halt_cycle[program_of(core)] - first_commit_cycle[program_of(core)] + 1;
+    end
+
     note("perf: through the block");
     bypass = 1'b0;
     reset();
     reload_programs();
+    clear_perf_counters();
+    perf_counting = 1'b1;
     boot();
     wait_halt();
+    perf_counting = 1'b0;
     measure_rates(measured);
+    report_stalls(ideal_cycles);
     quiesce();
     check_final();
 
