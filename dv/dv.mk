@@ -106,10 +106,14 @@ top-test: $(DV_SIM) dv-programs dv-golden
 	  echo "top-test: $$passed passed, $$failed failed"; \
 	  test $$failed -eq 0
 
-# Commit-rate loss at interval 256, 20-cycle write latency and 8 writes outstanding
+# Commit-rate loss at interval 256, 20-cycle write latency and 8 writes outstanding, then the
+# load latency of every source class
 perf: $(DV_SIM) $(DV_CASES)/perf_0.hex $(DV_CASES)/perf_1.hex \
       $(DV_CASES)/perf_0.golden $(DV_CASES)/perf_1.golden \
-      $(DV_CASES)/perf_0.sym $(DV_CASES)/perf_1.sym
+      $(DV_CASES)/perf_0.sym $(DV_CASES)/perf_1.sym \
+      $(DV_CASES)/t_latency_0.hex $(DV_CASES)/t_latency_1.hex \
+      $(DV_CASES)/t_latency_0.golden $(DV_CASES)/t_latency_1.golden \
+      $(DV_CASES)/t_latency_0.sym $(DV_CASES)/t_latency_1.sym
 	@mkdir -p $(DV_RUN)
 	@echo "perf: lockstep"
 	cd $(DV_CASES) && $(DV_SIM) +test=perf +mode=lockstep +interval=256 \
@@ -119,5 +123,9 @@ perf: $(DV_SIM) $(DV_CASES)/perf_0.hex $(DV_CASES)/perf_1.hex \
 	cd $(DV_CASES) && $(DV_SIM) +test=perf +mode=split +interval=256 \
 	  +prog0=perf_0.hex +prog1=perf_1.hex > $(DV_RUN)/perf_split.log 2>&1; \
 	  grep -E 'perf:|passed' $(DV_RUN)/perf_split.log
+	@echo "perf: load latency"
+	cd $(DV_CASES) && $(DV_SIM) +test=load_latency +seed=25 > $(DV_RUN)/perf_latency.log 2>&1; \
+	  grep -E 'load_latency:|ERROR|passed' $(DV_RUN)/perf_latency.log
 	@grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_lockstep.log && \
-	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_split.log
+	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_split.log && \
+	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_latency.log

@@ -479,6 +479,168 @@ module srr_tests;
     end
   endtask
 
+  // Load latency from the AR handshake to the R handshake, by the sources the lookup found
+  localparam int unsigned NumLatencyClasses = 7;
+  localparam int unsigned LatencyReadCycles = 4;
+
+  bit latency_watch;
+  longint unsigned latency_accept[NumCores][$];
+  int unsigned latency_pending_class[NumCores][$];
+  int unsigned latency_minimum[NumLatencyClasses];
+  int unsigned latency_maximum[NumLatencyClasses];
+  longint unsigned latency_loads[NumLatencyClasses];
+
+  initial begin
+    latency_watch = 1'b0;
+  end
+
+  function automatic string latency_class_name(input int unsigned index);
+    case (index)
+      0: return "memory only";
+      1: return "in-flight bytes";
+      2: return "one journal entry";
+      3: return "two entries, different banks";
+      4: return "two entries, one bank";
+      5: return "journal and memory";
+      default: return "other";
+    endcase
+  endfunction
+
+  // Name the sources of a load from its lookup: in-flight lanes, supplying entries and memory
+  function automatic int unsigned latency_class(input srr_load_lookup_t lookup,
+                                                input logic [JournalEntries-1:0] match,
+                                                input srr_tag_t [JournalEntries-1:0] tags);
+    int unsigned entries;
+    int unsigned first_slot;
+    int unsigned second_slot;
+    srr_strb_t covered;
+    covered = lookup.inflight_lanes;
+    entries = 0;
+    first_slot = 0;
+    second_slot = 0;
+    for (int slot = 0; slot < int'(JournalEntries); slot++) begin
+      if (match[slot] && tags[slot].written && !(tags[slot].validated &&
+                                                  tags[slot].newer_validated)) begin
+        if (entries == 0) begin
+          first_slot = slot;
+        end else begin
+          second_slot = slot;
+        end
+        entries++;
+        covered |= tags[slot].mask;
+      end
+    end
+    if ((lookup.lanes & ~covered) != '0) begin
+      return (covered == '0) ? 0 : 5;
+    end
+    if (lookup.inflight_lanes != '0) begin
+      return (entries == 0) ? 1 : 6;
+    end
+    if (entries == 1) begin
+      return 2;
+    end
+    if (entries == 2) begin
+      return (first_slot % NumBanks != second_slot % NumBanks) ? 3 : 4;
+    end
+    return 6;
+  endfunction
+
+  // Watch every core port and the journal lookups while the test runs
+  always @(posedge srr_tb_top.clk) begin
+    if (latency_watch) begin
+      // Lockstep core 1 gets core 0's answers and looks nothing up, so only core 0 is timed
+      for (int core = 0; core < ((srr_tb_top.mode == MODE_SPLIT) ? NumCores : 1); core++) begin
+        if (srr_tb_top.core_axi_req[core].ar_valid && srr_tb_top.core_axi_rsp[core].ar_ready) begin
+          latency_accept[core].push_back(srr_tb_top.cycle);
+        end
+        if (srr_tb_top.core_axi_rsp[core].r_valid && srr_tb_top.core_axi_req[core].r_ready &&
+            latency_accept[core].size() != 0) begin
+          int unsigned index;
+          int unsigned latency;
+          index = NumLatencyClasses - 1;
+          if (latency_pending_class[core].size() != 0) begin
+            index = latency_pending_class[core].pop_front();
+          end
+          latency = int'(srr_tb_top.cycle - latency_accept[core].pop_front());
+          if (latency_loads[index] == 0 || latency < latency_minimum[index]) begin
+            latency_minimum[index] = latency;
+          end
+          if (latency > latency_maximum[index]) begin
+            latency_maximum[index] = latency;
+          end
+          latency_loads[index]++;
+        end
+      end
+      if (srr_tb_top.u_dut.u_journal.journal_forward_lookup_valid_o &&
+          srr_tb_top.u_dut.u_journal.forward_journal_lookup_ready_i) begin
+        latency_pending_class[srr_tb_top.u_dut.u_journal.journal_forward_lookup_o.core].push_back(
+            latency_class(
+            srr_tb_top.u_dut.u_journal.journal_forward_lookup_o,
+            srr_tb_top.u_dut.u_journal.journal_forward_lookup_match_o,
+            srr_tb_top.u_dut.u_journal.journal_tags_o
+        ));
+      end
+    end
+  end
+
+  // Run the latency program in each mode with fixed memory timing and print one table per mode
+  task automatic test_load_latency();
+    for (int mode = 0; mode < 2; mode++) begin
+      note($sformatf(
+           "load_latency: %s mode, memory reads take %0d cycles, drain writes 200",
+           mode_name(
+               srr_mode_e'(mode)
+           ),
+           LatencyReadCycles
+           ));
+      prepare(srr_mode_e'(mode), "t_latency", "t_latency", 256);
+
+      // Keep validated entries in the journal while the loads look them up
+      srr_tb_top.u_mem.set_write_latency(200);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.u_mem.set_read_latency(LatencyReadCycles, LatencyReadCycles);
+      for (int index = 0; index < int'(NumLatencyClasses); index++) begin
+        latency_minimum[index] = 0;
+        latency_maximum[index] = 0;
+        latency_loads[index] = 0;
+      end
+      for (int core = 0; core < NumCores; core++) begin
+        latency_accept[core].delete();
+        latency_pending_class[core].delete();
+      end
+      latency_watch = 1'b1;
+      srr_tb_top.boot();
+      finish_program();
+      latency_watch = 1'b0;
+
+      note($sformatf("load_latency: %s mode, AR handshake to R handshake in cycles",
+                     mode_name(srr_mode_e'(mode))));
+      for (int index = 0; index < int'(NumLatencyClasses); index++) begin
+        if (latency_loads[index] != 0) begin
+          note($sformatf(
+               "load_latency:   %-30s %3d to %3d over %0d loads",
+               latency_class_name(
+                   index
+               ),
+               latency_minimum[index],
+               latency_maximum[index],
+               latency_loads[index]
+               ));
+        end
+      end
+
+      // Every class the mode can form must have been measured
+      for (int index = 0; index < 5; index++) begin
+        if (index == 3 && srr_mode_e'(mode) == MODE_SPLIT) begin
+          continue;
+        end
+        check(latency_loads[index] != 0, $sformatf(
+              "load_latency: no load of class %s", latency_class_name(index)));
+      end
+      check(latency_loads[NumLatencyClasses-1] == 0, "load_latency: a load fell in no class");
+    end
+  endtask
+
   // A full journal while memory stalls
   task automatic test_full_journal();
     logic [31:0] occupancy;
@@ -1312,6 +1474,7 @@ module srr_tests;
       "system_escalation": test_system_escalation();
       "device_once": test_device_once();
       "drain_switch": test_drain_switch();
+      "load_latency": test_load_latency();
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase
     srr_tb_top.u_model.report();
