@@ -390,8 +390,9 @@ Validation points
 
 A context takes a VP in a cycle in which a trigger is pending and all conditions hold. Its
 ``seq_journal_validate_o`` and checkpoint VP pulse in that cycle and take effect at its closing
-edge. The open entries of the ring become validated, ``start`` moves to ``tail``, and the
-checkpoint flips, so the next PC of the last commit becomes the restart PC.
+edge. The checkpoint flips, so the next PC of the last commit becomes the restart PC. In the
+journal the open entries of the ring become validated and ``start`` moves to ``tail`` at the same
+edge, or later if stores of the closing epoch are still in the insert pipeline (see below).
 
 The triggers are:
 
@@ -404,10 +405,25 @@ The triggers are:
 
 The conditions are:
 
-* no store of the context in the core-port queues or in the journal's in-flight table,
+* no store of the context in the core-port queues or in the journal's match stage,
 * no decode of an open entry busy in the journal or forwarding,
 * the pending-store queues empty after this cycle's pop,
 * no error report of the context and no escalation in this cycle.
+
+Stores of the context may still be in the select or write stage at the VP. They have made their
+coalesce or allocate decision, and none reads the SRAM, so they land within a few cycles. The
+journal keeps the validate as pending for the ring until its in-flight table is empty, then
+validates the ring in the cycle after the last of those stores lands. While the validate is
+pending, the intake takes no store of that ring, so a store of the next epoch can neither
+coalesce into an entry of the closing epoch nor land in the closing range. A discard that arrives
+while the validate is pending is ignored, because the ring then holds no store of the discarded
+epoch. The close waits only on the landing of decided stores, which takes 1 to 2 cycles with
+the bank free.
+
+An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
+cycle and three cycles in the table, so with one store every four cycles the conditions never
+held, every watermark VP ran into the write hold, and split mode lost about 3% of its commit rate
+to that hold alone (`make perf` stall table).
 
 A trigger that has waited 8 cycles in the running state raises the write hold toward the ports
 until the VP. A trap or SYSTEM commit that cannot take its VP in the cycle of the commit halts the

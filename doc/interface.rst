@@ -411,8 +411,10 @@ Epochs and validation points
 
 Each context has one open epoch. A VP closes it: every open journal entry of the context becomes
 validated, the checkpoint log of the context is merged into its checkpoint, and the restart PC
-becomes the next PC of the last aligned commit. All three happen in the same cycle, so a VP never
-stalls a core.
+becomes the next PC of the last aligned commit. The merge and the restart PC take effect in the
+VP cycle. The entries are validated in the same cycle, or a few cycles later when stores of the
+closing epoch are still being written into the journal (see `Conditions`_). A VP never stalls a
+core.
 
 Triggers
 ~~~~~~~~
@@ -449,10 +451,16 @@ the aligned commit of that cycle:
 
 * The pending-store queue of every core of the context is empty, so every store accepted on AXI
   has been seen on the aligned stream.
-* No store of the context waits in the core-port queue or is in the journal's insert pipeline or
-  in-flight store table, so every accepted store has been written into the journal.
+* No store of the context waits in the core-port queue or in the journal's match stage, so every
+  accepted store has made its coalesce or allocate decision.
 * No decode of an open entry of the context is in flight.
 * No error of the context is flagged in that cycle.
+
+Stores of the closing epoch that are still being written into the journal SRAM at the VP stay in
+the closing epoch. Their entries become validated in the cycle after the last of them is written,
+usually 1 or 2 cycles after the VP, and until then the journal takes no store of the context's
+next epoch. A rollback in that window discards only the next epoch, as at any other time. The
+deferral is not visible at the ports except as a later start of the drain.
 
 An error flagged in the same cycle as a VP wins. The epoch is then discarded and nothing is
 merged.

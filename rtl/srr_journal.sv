@@ -96,6 +96,13 @@ module srr_journal
   logic                                                           intake_keep;
   srr_mem_req_t                                                   intake_req;
   logic                                                           intake_ring;
+  logic              [      NumContexts-1:0]                      intake_hold;
+
+  // Epoch close
+  logic              [      NumContexts-1:0]                      validate_request;
+  logic              [      NumContexts-1:0]                      validate_pending_q;
+  logic              [      NumContexts-1:0]                      ring_validate;
+  logic              [      NumContexts-1:0]                      ring_discard;
 
   // Match stage
   match_stage_t                                                   match_q;
@@ -238,10 +245,31 @@ module srr_journal
     assign core_ring[core] = (mode_q == MODE_SPLIT) ? 1'(core) : 1'b0;
   end
 
+  // Close an epoch once the stores it holds in the insert pipeline have landed. The VP needs no
+  // store of its context in the match stage or reading, so only stores that have made their
+  // decision are left, and stores of the next epoch wait at the intake until the close.
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_close
+    assign validate_request[ring] = seq_journal_validate_i[ring] || validate_pending_q[ring];
+    assign ring_validate[ring] = validate_request[ring] && !inflight_ring_busy[ring];
+    assign intake_hold[ring] = validate_pending_q[ring] && inflight_ring_busy[ring];
+
+    // A discard while the close waits finds no store of its own epoch, so the stores of the
+    // closing epoch are kept
+    assign ring_discard[ring] = seq_journal_discard_i[ring] && !validate_pending_q[ring];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        validate_pending_q[ring] <= 1'b0;
+      end else begin
+        validate_pending_q[ring] <= validate_request[ring] && inflight_ring_busy[ring];
+      end
+    end
+  end
+
   // Pick one request per cycle in round robin
   for (genvar core = 0; core < NumCores; core++) begin : g_eligible
     assign eligible[core] = port_journal_req_valid_i[core] &&
-        (!port_journal_req_i[core].write || !inflight_full);
+        (!port_journal_req_i[core].write || (!inflight_full && !intake_hold[core_ring[core]]));
   end
 
   always_comb begin
@@ -286,8 +314,8 @@ module srr_journal
       .land_mask_i             (write_q.info.mask),
       .land_device_i           (write_q.info.device),
       .newer_open_set_i        (newer_open_set),
-      .validate_i              (seq_journal_validate_i),
-      .discard_i               (seq_journal_discard_i),
+      .validate_i              (ring_validate),
+      .discard_i               (ring_discard),
       .free_valid_i            (drain_journal_free_valid_i),
       .free_count_i            (drain_journal_free_count_i),
       .rings_i                 (rings),
@@ -334,7 +362,7 @@ module srr_journal
       .finalize_mask_i     (merge_info.mask),
       .release_i           (write_land),
       .release_index_i     (write_q.entry),
-      .discard_i           (seq_journal_discard_i),
+      .discard_i           (ring_discard),
       .read_index_i        (match_q.base_entry),
       .read_final_o        (inflight_read_final),
       .read_slot_o         (inflight_read_slot),
@@ -475,10 +503,10 @@ module srr_journal
   )) : '0;
 
   // Drop stores of a discarded ring at every stage
-  assign select_drop = select_q.valid && seq_journal_discard_i[select_q.ring];
-  assign read_drop = read_q.valid && seq_journal_discard_i[read_q.ring];
-  assign merge_drop = merge_q.valid && seq_journal_discard_i[merge_q.ring];
-  assign write_drop = write_q.valid && seq_journal_discard_i[write_q.ring];
+  assign select_drop = select_q.valid && ring_discard[select_q.ring];
+  assign read_drop = read_q.valid && ring_discard[read_q.ring];
+  assign merge_drop = merge_q.valid && ring_discard[merge_q.ring];
+  assign write_drop = write_q.valid && ring_discard[write_q.ring];
 
   // Advance the insert pipeline. A read is requested only when the read stage is sure to move
   // on, so that the macro output never needs a second holding register.
@@ -689,8 +717,8 @@ module srr_journal
         .land_i             (ring_land[ring]),
         .free_valid_i       (drain_journal_free_valid_i[ring]),
         .free_count_i       (drain_journal_free_count_i[ring]),
-        .validate_i         (seq_journal_validate_i[ring]),
-        .discard_i          (seq_journal_discard_i[ring]),
+        .validate_i         (ring_validate[ring]),
+        .discard_i          (ring_discard[ring]),
         .watermark_i        (watermark_threshold),
         .ring_o             (rings[ring]),
         .allocate_position_o(ring_allocate_position[ring]),
@@ -752,7 +780,8 @@ module srr_journal
 
   // Report status per context
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_status
-    assign journal_seq_insert_idle_o[ring] = !inflight_ring_busy[ring];
+    assign journal_seq_insert_idle_o[ring] = !(match_q.valid && match_q.write &&
+        (match_q.ring == 1'(ring)));
     assign journal_seq_decode_busy_o[ring] =
         (select_q.valid && select_q.read && (select_q.ring == 1'(ring))) ||
         (read_q.valid && (read_q.ring == 1'(ring))) ||

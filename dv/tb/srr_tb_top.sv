@@ -795,8 +795,9 @@ module srr_tb_top;
   // Count the cycles in which a VP trigger waits, by each condition that holds it off
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : gen_vp_wait
     always @(posedge clk) begin
-      if (perf_counting && !bypass && context_cores(ctx) != '0 &&
-          u_dut.u_sequencer.g_context[ctx].u_context.live) begin
+      if (perf_counting && !bypass && context_cores(
+              ctx
+          ) != '0 && u_dut.u_sequencer.g_context[ctx].u_context.live) begin
         if (u_dut.u_sequencer.g_context[ctx].u_context.vp_o) begin
           vp_taken[ctx]++;
         end else if (u_dut.u_sequencer.g_context[ctx].u_context.trigger) begin
@@ -819,7 +820,8 @@ module srr_tb_top;
   // Print the stall and VP tables of the perf run
   task automatic report_stalls(input longint unsigned ideal_cycles[NumCores]);
     note("perf: stall cycles by cause, from the first commit to halt");
-    note("perf:   core  cycles  over ideal  deferral hold  journal space  port queue  other AW/W  AR low  load wait  intake lost");
+    note(
+        "perf:   core  cycles  over ideal  deferral hold  journal space  port queue  other AW/W  AR low  load wait  intake lost");
     for (int core = 0; core < NumCores; core++) begin
       if (!core_runs(core)) begin
         continue;
@@ -838,7 +840,8 @@ module srr_tb_top;
            intake_lost[core]
            ));
     end
-    note("perf: intake lost counts the cycles in which the core's journal request waited while the other core's was taken");
+    note(
+        "perf: intake lost counts the cycles in which the core's journal request waited while the other core's was taken");
     note("perf: VP trigger cycles without a VP, by each condition that held it off");
     note("perf:   context  VPs  deferred  port queue  insert  decode  pending store  error");
     for (int ctx = 0; ctx < NumContexts; ctx++) begin

@@ -513,7 +513,7 @@ module srr_tests;
     int unsigned entries;
     int unsigned first_slot;
     int unsigned second_slot;
-    srr_strb_t covered;
+    srr_strb_t   covered;
     covered = lookup.inflight_lanes;
     entries = 0;
     first_slot = 0;
@@ -578,7 +578,7 @@ module srr_tests;
             srr_tb_top.u_dut.u_journal.journal_forward_lookup_o,
             srr_tb_top.u_dut.u_journal.journal_forward_lookup_match_o,
             srr_tb_top.u_dut.u_journal.journal_tags_o
-        ));
+            ));
       end
     end
   end
@@ -602,7 +602,7 @@ module srr_tests;
       for (int index = 0; index < int'(NumLatencyClasses); index++) begin
         latency_minimum[index] = 0;
         latency_maximum[index] = 0;
-        latency_loads[index] = 0;
+        latency_loads[index]   = 0;
       end
       for (int core = 0; core < NumCores; core++) begin
         latency_accept[core].delete();
@@ -613,8 +613,12 @@ module srr_tests;
       finish_program();
       latency_watch = 1'b0;
 
-      note($sformatf("load_latency: %s mode, AR handshake to R handshake in cycles",
-                     mode_name(srr_mode_e'(mode))));
+      note($sformatf(
+           "load_latency: %s mode, AR handshake to R handshake in cycles",
+           mode_name(
+               srr_mode_e'(mode)
+           )
+           ));
       for (int index = 0; index < int'(NumLatencyClasses); index++) begin
         if (latency_loads[index] != 0) begin
           note($sformatf(

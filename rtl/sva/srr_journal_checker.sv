@@ -31,10 +31,15 @@ module srr_journal_checker
     input logic [NumContexts-1:0] seq_journal_validate_i,
     input logic [NumContexts-1:0] seq_journal_discard_i,
     input logic [NumContexts-1:0] journal_seq_insert_idle_o,
+    input logic [NumContexts-1:0] ring_validate,
+    input logic [NumContexts-1:0] ring_discard,
+    input logic [NumContexts-1:0] validate_pending_q,
+    input logic [NumContexts-1:0] inflight_ring_busy,
     input logic [NumBanks-1:0] bank_insert_read_grant,
     input logic [NumBanks-1:0] bank_insert_write_grant,
     input logic intake_keep,
     input logic intake_store,
+    input logic intake_ring,
     input logic inflight_full,
     input logic match_valid,
     input logic match_ring,
@@ -206,27 +211,44 @@ module srr_journal_checker
 
     a_validate_discard_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(seq_journal_validate_i[ring] && seq_journal_discard_i[ring]));
+      !(seq_journal_validate_i[ring] && seq_journal_discard_i[ring]) &&
+      !(ring_validate[ring] && ring_discard[ring]));
+
+    a_validate_no_decision_left :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_journal_validate_i[ring] |-> journal_seq_insert_idle_o[ring] &&
+        !(intake_keep && intake_store && intake_ring == 1'(ring)));
 
     a_validate_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_journal_validate_i[ring] |-> journal_seq_insert_idle_o[ring] &&
+      ring_validate[ring] |-> !inflight_ring_busy[ring] &&
         ring_allocate_position[ring] == journal_rings_o[ring].tail);
+
+    // The close waits only for stores already in the table, and no new store joins them
+    a_close_waits_for_table :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) validate_pending_q[ring] |-> $past(
+        inflight_ring_busy[ring]
+    ));
+
+    a_close_holds_stores :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      validate_pending_q[ring] && inflight_ring_busy[ring] |->
+        !(intake_keep && intake_store && intake_ring == 1'(ring)));
 
     a_validate_closes_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_journal_validate_i[ring] |=> !open_left[ring]);
+      ring_validate[ring] |=> !open_left[ring]);
 
     a_discard_clears_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_journal_discard_i[ring] |=> !open_left[ring]);
+      ring_discard[ring] |=> !open_left[ring]);
   end
 
   // The mode changes only with both rings empty, since the pointers restart at zero
   a_mode_change_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mode_change |-> journal_rings_o[0].count == '0 && journal_rings_o[1].count == '0 &&
-      ring_claimed[0] == '0 && ring_claimed[1] == '0 && journal_seq_insert_idle_o == '1);
+      ring_claimed[0] == '0 && ring_claimed[1] == '0 && inflight_ring_busy == '0);
 
   // Allocation takes a free slot that forwarding does not hold
   a_allocate_free_slot :
@@ -237,7 +259,7 @@ module srr_journal_checker
 
   a_land_at_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_land && write_allocate && !seq_journal_discard_i[write_ring] |->
+    write_land && write_allocate && !ring_discard[write_ring] |->
       !journal_tags_o[write_slot[SlotBits-1:0]].written &&
       !forward_journal_slot_hold_i[write_slot[SlotBits-1:0]] &&
       write_slot == srr_ring_slot(
@@ -246,7 +268,7 @@ module srr_journal_checker
 
   a_coalesce_into_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_land && !write_allocate && !seq_journal_discard_i[write_ring] |->
+    write_land && !write_allocate && !ring_discard[write_ring] |->
       journal_tags_o[write_slot[SlotBits-1:0]].written &&
       !journal_tags_o[write_slot[SlotBits-1:0]].validated &&
       journal_tags_o[write_slot[SlotBits-1:0]].word_addr == write_word_addr);
@@ -254,6 +276,6 @@ module srr_journal_checker
   // At most one open entry per word address in a ring
   a_one_open_per_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_land && write_allocate && !seq_journal_discard_i[write_ring] |-> !open_duplicate);
+    write_land && write_allocate && !ring_discard[write_ring] |-> !open_duplicate);
 
 endmodule

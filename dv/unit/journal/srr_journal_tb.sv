@@ -60,8 +60,13 @@ module srr_journal_tb;
   logic              [   NumContexts-1:0]      decode_busy;
   logic              [   NumContexts-1:0]      watermark;
   logic              [   NumContexts-1:0]      empty;
+  logic              [   NumContexts-1:0]      settled;
   srr_error_t        [   NumContexts-1:0]      errors;
   logic              [OccupancyWidth-1:0]      occupancy;
+
+  // A VP may leave decided stores in the insert pipeline, which close the epoch when they land, so
+  // the ring checks wait for the in-flight table of the ring to empty
+  assign settled = ~dut.inflight_ring_busy & ~dut.validate_pending_q;
 
   srr_journal #(
       .JournalDepth(JournalDepth)
@@ -868,10 +873,12 @@ module srr_journal_tb;
         if (directed_discard) begin
           discard[ring] = 1'b1;
         end else if (directed_validate) begin
-          validate[ring] = insert_idle[ring];
+          validate[ring] = insert_idle[ring] && !decode_busy[ring];
         end else if (allow_discard && generating && $urandom_range(999) < 4) begin
           discard[ring] = 1'b1;
-        end else if (insert_idle[ring] && $urandom_range(99) < validate_percent) begin
+        end else if (insert_idle[ring] && !decode_busy[ring] && $urandom_range(
+                99
+            ) < validate_percent) begin
           validate[ring] = 1'b1;
         end
       end
@@ -898,6 +905,11 @@ module srr_journal_tb;
             port_req[core].data = request.data;
             port_req[core].strb = request.strb;
           end
+        end
+
+        // Present no store in a VP cycle of its ring, as the sequencer's port condition ensures
+        if (validate[core_ring(core)] && port_req[core].write) begin
+          port_valid[core] = 1'b0;
         end
       end
     end
@@ -943,6 +955,7 @@ module srr_journal_tb;
       logic [NumContexts-1:0] ready;
       for (int ring = 0; ring < int'(NumContexts); ring++) begin
         ready[ring] = (ring == 0 || cfg.mode == MODE_SPLIT) &&
+            drain_done[ring] < int'(rings[ring].validated_count) &&
             drain_done[ring] < model_validated_count[ring];
       end
       if (ready != '0 && $urandom_range(99) < drain_percent) begin
@@ -1004,7 +1017,7 @@ module srr_journal_tb;
         error_seen  = 1'b1;
         error_first = errors[ring];
       end
-      if ((ring == 0 || cfg.mode == MODE_SPLIT) && insert_idle[ring] && !decode_busy[ring] &&
+      if ((ring == 0 || cfg.mode == MODE_SPLIT) && settled[ring] && !decode_busy[ring] &&
           !skip_ring_checks) begin
         check_ring(1'(ring));
       end
@@ -1084,7 +1097,7 @@ module srr_journal_tb;
     generating = 1'b0;
     guard = 0;
     while ((port_queue[0].size() != 0 || port_queue[1].size() != 0 || load_busy ||
-            lookup_queue.size() != 0 || insert_idle != '1 || model_count[0] != 0 ||
+            lookup_queue.size() != 0 || settled != '1 || model_count[0] != 0 ||
             model_count[1] != 0 || !empty[0] || !empty[1]) && guard < 20000) begin
       step();
       guard++;
@@ -1159,7 +1172,7 @@ module srr_journal_tb;
     request.data = data;
     directed_queue.push_back(request);
     guard = 0;
-    while ((directed_queue.size() != 0 || port_queue[0].size() != 0 || !insert_idle[0]) &&
+    while ((directed_queue.size() != 0 || port_queue[0].size() != 0 || !settled[0]) &&
            guard < 200) begin
       step();
       guard++;
