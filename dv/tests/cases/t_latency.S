@@ -73,6 +73,14 @@ latency_loop:
   lhu t3, 12(a0)
   add s0, s0, t3
 
+  # Lane 0 from an open entry, the other lanes from memory
+  sb t0, 20(a0)
+  .rept 8
+  nop
+  .endr
+  lw t3, 20(a0)
+  add s0, s0, t3
+
   addi t0, t0, 1
   addi t1, t1, 3
   addi t2, t2, 17

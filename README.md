@@ -54,7 +54,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, with and without the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
-| `make perf` | Commit-rate loss at interval 256 in both modes |
+| `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
@@ -73,8 +73,8 @@ of every program run.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Commit-rate loss, lockstep, interval 256 | under 2% | 0.74% | yes | `make perf` |
-| Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
+| Commit-rate loss, lockstep, interval 256 | under 2% | 0.00% | yes | `make perf` |
+| Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
@@ -92,7 +92,8 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
+| Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
+| Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
