@@ -547,29 +547,41 @@ with RREADY high. It is made of the core-port queue,
 the two-stage journal match, the journal SRAM read (2 cycles, the macro output is registered),
 the decode and merge, and the memory read where one is needed.
 
-.. list-table:: Load latency in cycles
+.. list-table:: Load latency in cycles (measured by ``make perf``)
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Sources of the needed lanes
-     - Latency (measured)
+     - Lockstep
+     - Split
+   * - Memory only
+     - 9 + L
+     - 9 + L to 10 + L
    * - In-flight store table only
      - 6
+     - 6 to 7
    * - One journal entry
+     - 9
      - 9
    * - Open and validated entry, different banks
      - 9
+     - not possible
    * - Open and validated entry, same bank
      - 10
-   * - Memory only
+     - 10 to 11
+   * - One journal entry and memory
      - 9 + L
-   * - Memory and journal
      - 9 + L
 
-L is the memory's read latency, from its AR handshake to its R handshake. The figures are the
-smallest seen by the reference model of the testbench with the journal otherwise idle. A load
-whose lane must wait for an older validated entry to drain takes as long as that drain, which
-depends on the memory's write latency.
+L is the memory's read latency, from its AR handshake to its R handshake. The figures come from
+the ``load_latency`` test, which ``make perf`` runs with L = 4 cycles, memory writes held 200
+cycles so that validated entries stay in the journal, and no traffic other than the test
+program's. Where a range is given, the loads of one class differed by a cycle between the cores
+or iterations. Each load is classed by the lanes
+that its journal lookup finds in the in-flight table and in the supplying entries. In split mode
+a core owns one bank, so two entries always share it. A load whose lane must wait for an older
+validated entry to drain takes as long as that drain, which depends on the memory's write
+latency.
 
 Device regions
 --------------

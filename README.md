@@ -59,8 +59,8 @@ make lint elab test
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
 On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
-testbenches pass, and 17 of the 21 top-level runs pass while the other four are the known
-failures listed below. All four programs match the golden state in lockstep and in split mode.
+testbenches pass, and 19 of the 22 top-level runs pass while the other three are the known
+failures listed in `dv/tb/known_failures.list`. All four programs match the golden state in lockstep and in split mode.
 On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
 builds.
 
@@ -75,6 +75,7 @@ of every program run.
 |---|---|---|---|---|
 | Commit-rate loss, lockstep, interval 256 | under 2% | 0.00% | yes | `make perf` |
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
+| Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
