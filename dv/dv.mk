@@ -28,8 +28,9 @@ DV_GOLDEN    := $(foreach name,$(filter-out $(DV_NO_GOLDEN),$(DV_NAMES)),\
 # Bench sources; the RTL comes from the shipped file lists
 DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv \
                 dv/tb/srr_periph_model.sv dv/tb/srr_apb_master.sv dv/tb/srr_ref_model.sv \
-                dv/tb/srr_tests.sv dv/tb/srr_tb_top.sv
-DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt)
+                dv/tb/srr_tests.sv dv/tb/srr_upset_sites.sv dv/tb/srr_campaign.sv \
+                dv/tb/srr_recovery_monitor.sv dv/tb/srr_tb_top.sv
+DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt) dv/tb/srr_tb.vlt
 DV_VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
                 -j $(JOBS) --output-split 3000 --output-split-cfuncs 300 \
                 -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
@@ -121,3 +122,29 @@ perf: $(DV_SIM) $(DV_CASES)/perf_0.hex $(DV_CASES)/perf_1.hex \
 	  grep -E 'perf:|passed' $(DV_RUN)/perf_split.log
 	@grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_lockstep.log && \
 	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_split.log
+
+# Upset campaign: shards of the campaign test on different seeds, then the summed figure. Each
+# shard starts with single-injection runs and then carries about one injection per epoch.
+CAMPAIGN_INJECTIONS ?= 20000
+CAMPAIGN_SHARDS     ?= 16
+CAMPAIGN_SINGLE     ?= 2
+CAMPAIGN_TIMEOUT    ?= 7200
+CAMPAIGN_TARGET     := 99.9
+CAMPAIGN_DIR        := $(DV_RUN)/campaign
+
+.PHONY: campaign recovery
+
+campaign: $(DV_SIM) dv-programs dv-golden
+	@rm -rf $(CAMPAIGN_DIR) && mkdir -p $(CAMPAIGN_DIR)
+	@echo "campaign: $(CAMPAIGN_INJECTIONS) injections in $(CAMPAIGN_SHARDS) shards"
+	@seq 1 $(CAMPAIGN_SHARDS) | xargs -P $(JOBS) -I{} sh -c 'cd $(DV_CASES) && \
+	  timeout $(CAMPAIGN_TIMEOUT) $(DV_SIM) +test=campaign +seed={} \
+	    +injections=$$(( $(CAMPAIGN_INJECTIONS) / $(CAMPAIGN_SHARDS) )) \
+	    +single_runs=$(CAMPAIGN_SINGLE) +timeout=400000000 > $(CAMPAIGN_DIR)/shard_{}.log 2>&1; \
+	  echo "campaign: shard {} $$(grep "^campaign: total" $(CAMPAIGN_DIR)/shard_{}.log || \
+	    echo "has no total line")"'
+	@scripts/campaign_summary.sh $(CAMPAIGN_DIR) $(CAMPAIGN_SHARDS) $(CAMPAIGN_TARGET)
+
+# Recovery time from error flag to restart: the worst case over every run log under build/dv/run
+recovery:
+	@scripts/recovery_summary.sh $(DV_RUN)

@@ -109,6 +109,10 @@ module srr_core_model
   srr_commit_t commit_q;
   logic parity_q;
 
+  // Registers flipped since their last write, bit 0 for the PC; a read of one raises parity
+  logic [31:0] corrupt_q;
+  logic pending_corrupt_q;
+
   // Counters and hooks visible to tests
   longint unsigned retired;
   int unsigned protocol_errors;
@@ -118,12 +122,14 @@ module srr_core_model
   int unsigned flip_register_requests;
   int unsigned flip_register_done;
   int unsigned flip_register_index;
-  int unsigned flip_register_bit;
+  logic [31:0] flip_register_mask;
+  logic flip_register_repair;
   int unsigned flip_commit_requests;
   int unsigned flip_commit_done;
-  int unsigned flip_commit_bit;
+  logic [CommitWidth-1:0] flip_commit_mask;
   int unsigned parity_requests;
   int unsigned parity_done;
+  int unsigned parity_raised;
 
   // Combinational view of the current cycle
   exec_t exec;
@@ -141,6 +147,7 @@ module srr_core_model
   srr_commit_t retire_record;
   logic retire_load_fault;
   logic load_takes_r;
+  logic retire_corrupt;
 
   initial begin
     trace_enable = $test$plusargs("trace");
@@ -161,6 +168,44 @@ module srr_core_model
       return 32'h0000_0000;
     end
     return regs_q[index];
+  endfunction
+
+  // Source registers that an instruction reads
+  function automatic logic [31:0] source_registers(logic [31:0] insn);
+    logic [31:0] sources;
+    logic rs1_read;
+    logic rs2_read;
+    rs1_read = insn[6:0] inside {OpJalr, OpBranch, OpLoad, OpStore, OpImm, OpReg} ||
+        (insn[6:0] == OpSystem && insn[13:12] != 2'b00 && !insn[14]);
+    rs2_read = insn[6:0] inside {OpBranch, OpStore, OpReg};
+    sources = '0;
+    if (rs1_read) begin
+      sources[insn[19:15]] = 1'b1;
+    end
+    if (rs2_read) begin
+      sources[insn[24:20]] = 1'b1;
+    end
+    sources[0] = 1'b0;
+    return sources;
+  endfunction
+
+  // An instruction reads a flipped register or was fetched through a flipped PC
+  function automatic logic reads_corrupt(logic [31:0] insn);
+    return corrupt_q[0] || ((source_registers(insn) & corrupt_q) != '0);
+  endfunction
+
+  // Memory instruction held on the bus until its handshakes or its response
+  function automatic pending_t pending_from(exec_t result);
+    return '{
+        load: result.load,
+        pc: pc_q,
+        insn: insn_q,
+        rd: result.rd,
+        funct3: result.funct3,
+        address: result.address,
+        wdata: result.wdata,
+        wstrb: result.wstrb
+    };
   endfunction
 
   function automatic logic csr_known(logic [11:0] address);
@@ -551,6 +596,10 @@ module srr_core_model
       end
     end
     retire_record.valid = retire;
+    retire_corrupt = 1'b0;
+    if (retire) begin
+      retire_corrupt = (issue && !exec.load) ? reads_corrupt(insn_q) : pending_corrupt_q;
+    end
 
     // Abort and restart take the edge, so nothing retires at it
     retire_taken = retire && !restore_i.abort && !restore_i.restart;
@@ -580,6 +629,8 @@ module srr_core_model
       writes_owed_q <= '0;
       commit_q <= '0;
       parity_q <= 1'b0;
+      corrupt_q <= '0;
+      pending_corrupt_q <= 1'b0;
     end else begin
       commit_q <= '0;
       parity_q <= 1'b0;
@@ -608,6 +659,7 @@ module srr_core_model
         // Restart wins over everything else in its cycle
         pc_q <= restore_i.restart_pc;
         insn_q <= fetch(restore_i.restart_pc);
+        corrupt_q[0] <= 1'b0;
         halted_q <= 1'b0;
         halt_pending_q <= 1'b0;
         inflight_q <= 1'b0;
@@ -620,16 +672,7 @@ module srr_core_model
           aw_pending_q <= aw_left;
           w_pending_q <= w_left;
           ar_pending_q <= ar_left;
-          pending_q <= '{
-              load: exec.load,
-              pc: pc_q,
-              insn: insn_q,
-              rd: exec.rd,
-              funct3: exec.funct3,
-              address: exec.address,
-              wdata: exec.wdata,
-              wstrb: exec.wstrb
-          };
+          pending_q <= pending_from(exec);
         end
       end else begin
         if (issue && (exec.load || (exec.store && (aw_left || w_left)))) begin
@@ -638,25 +681,20 @@ module srr_core_model
           aw_pending_q <= aw_left;
           w_pending_q <= w_left;
           ar_pending_q <= ar_left;
-          pending_q <= '{
-              load: exec.load,
-              pc: pc_q,
-              insn: insn_q,
-              rd: exec.rd,
-              funct3: exec.funct3,
-              address: exec.address,
-              wdata: exec.wdata,
-              wstrb: exec.wstrb
-          };
+          pending_q <= pending_from(exec);
+          pending_corrupt_q <= reads_corrupt(insn_q);
         end
 
         if (retire) begin
           commit_q <= retire_record;
+          parity_q <= retire_corrupt;
           inflight_q <= 1'b0;
           pc_q <= retire_record.next_pc;
           insn_q <= fetch(retire_record.next_pc);
+          corrupt_q[0] <= 1'b0;
           if (retire_record.rd != 5'd0) begin
             regs_q[retire_record.rd] <= retire_record.rd_value;
+            corrupt_q[retire_record.rd] <= 1'b0;
           end
 
           // Trap and CSR side effects
@@ -702,6 +740,7 @@ module srr_core_model
         end else begin
           regs_q[restore_i.beat_index_a] <= restore_i.beat_value_a;
         end
+        corrupt_q[restore_i.beat_index_a] <= 1'b0;
         if (restore_i.beat_index_b == 5'd0) begin
           if (!restore_i.restart) begin
             pc_q   <= restore_i.beat_value_b;
@@ -710,25 +749,24 @@ module srr_core_model
         end else begin
           regs_q[restore_i.beat_index_b] <= restore_i.beat_value_b;
         end
+        corrupt_q[restore_i.beat_index_b] <= 1'b0;
       end
 
       // Upset hooks
       if (flip_register_requests != flip_register_done) begin
         if (flip_register_index == 0) begin
-          pc_q <= (retire_taken ? retire_record.next_pc : pc_q) ^ (32'd1 << flip_register_bit);
-          insn_q <= fetch(
-              (retire_taken ? retire_record.next_pc : pc_q) ^ (32'd1 << flip_register_bit)
-          );
+          pc_q <= (retire_taken ? retire_record.next_pc : pc_q) ^ flip_register_mask;
+          insn_q <= fetch((retire_taken ? retire_record.next_pc : pc_q) ^ flip_register_mask);
         end else begin
           // Flip the value the register holds after this edge
           regs_q[flip_register_index] <=
               ((retire_taken && retire_record.rd == 5'(flip_register_index)) ?
-               retire_record.rd_value : regs_q[flip_register_index]) ^
-              (32'd1 << flip_register_bit);
+               retire_record.rd_value : regs_q[flip_register_index]) ^ flip_register_mask;
         end
+        corrupt_q[flip_register_index] <= !flip_register_repair;
       end
       if (retire_taken && flip_commit_requests != flip_commit_done) begin
-        commit_q <= retire_record ^ (CommitWidth'(1) << flip_commit_bit);
+        commit_q <= retire_record ^ flip_commit_mask;
       end
       if (parity_requests != parity_done) begin
         parity_q <= 1'b1;
@@ -740,6 +778,7 @@ module srr_core_model
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retired <= 0;
+      parity_raised <= 0;
     end else begin
       if (retire_taken) begin
         retired <= retired + 1;
@@ -757,6 +796,9 @@ module srr_core_model
       end
       if (parity_requests != parity_done) begin
         parity_done <= parity_requests;
+      end
+      if (parity_error_o) begin
+        parity_raised <= parity_raised + 1;
       end
     end
   end
@@ -827,15 +869,43 @@ module srr_core_model
   endfunction
 
   task automatic flip_register(input int index, input int bit_index);
-    flip_register_index = index;
-    flip_register_bit   = bit_index;
+    flip_register_bits(index, 32'd1 << bit_index);
+  endtask
+
+  // Flip the set bits of a register at the next edge (index 0 flips the PC)
+  task automatic flip_register_bits(input int index, input logic [31:0] mask);
+    flip_register_index  = index;
+    flip_register_mask   = mask;
+    flip_register_repair = 1'b0;
+    flip_register_requests++;
+  endtask
+
+  // Flip the bits back and clear the flipped mark, as if the upset had not happened
+  task automatic repair_register_bits(input int index, input logic [31:0] mask);
+    flip_register_index  = index;
+    flip_register_mask   = mask;
+    flip_register_repair = 1'b1;
     flip_register_requests++;
   endtask
 
   task automatic flip_commit(input int bit_index);
-    flip_commit_bit = bit_index;
+    flip_commit_bits(CommitWidth'(1) << bit_index);
+  endtask
+
+  // Flip the set bits of the next valid commit record
+  task automatic flip_commit_bits(input logic [CommitWidth-1:0] mask);
+    flip_commit_mask = mask;
     flip_commit_requests++;
   endtask
+
+  function automatic logic register_corrupt(int index);
+    return corrupt_q[index];
+  endfunction
+
+  function automatic logic flips_pending();
+    return flip_register_requests != flip_register_done ||
+        flip_commit_requests != flip_commit_done;
+  endfunction
 
   task automatic raise_parity_error();
     parity_requests++;

@@ -212,6 +212,11 @@ module srr_tb_top;
 
   srr_tests u_tests ();
 
+  // Upset sites, campaign and recovery time
+  srr_upset_sites u_sites ();
+  srr_campaign u_campaign ();
+  srr_recovery_monitor u_recovery ();
+
   // Ideal data port: every request is taken at once and answered in the next cycle. It writes
   // the memory model through its backdoor, so it is a plain always block.
   for (genvar core = 0; core < NumCores; core++) begin : gen_ideal

@@ -1013,6 +1013,8 @@ module srr_tests;
   endtask
 
   // Programs on random memory timing, with upsets, forced VPs and drain handshakes
+  int unsigned random_escalations;
+
   task automatic test_random();
     int unsigned rounds;
     random_state = srr_tb_top.seed * 32'h2545_F491 + 32'd101;
@@ -1020,6 +1022,7 @@ module srr_tests;
       random_state = 32'd1;
     end
     rounds = 2;
+    random_escalations = 0;
     for (int round = 0; round < int'(rounds); round++) begin
       srr_mode_e mode;
       int unsigned first;
@@ -1052,13 +1055,17 @@ module srr_tests;
            ));
       srr_tb_top.boot();
 
-      // Upsets and commands while the program runs; stop when every core is at halt
+      // Upsets and commands while the program runs; stop when every core is at halt or the
+      // block has escalated
       injected = 0;
       finished = 1'b0;
       gap = 3 * interval + 400;
       fork
         begin
-          srr_tb_top.wait_halt();
+          while ((srr_tb_top.at_halt & srr_tb_top.running_cores()) !=
+                 srr_tb_top.running_cores() && !srr_tb_top.reset_request) begin
+            @(posedge srr_tb_top.clk);
+          end
           finished = 1'b1;
         end
         begin
@@ -1067,11 +1074,7 @@ module srr_tests;
             int unsigned action;
             int unsigned core;
             srr_tb_top.wait_cycles(draw_range(gap / 4, gap));
-            if (finished) begin
-              break;
-            end
-            if (srr_tb_top.reset_request) begin
-              srr_tb_top.error("random: the block escalated");
+            if (finished || srr_tb_top.reset_request) begin
               break;
             end
             action = draw() % 8;
@@ -1100,6 +1103,12 @@ module srr_tests;
           end
         end
       join
+
+      // An escalation ends the round; the next round resets the block
+      if (srr_tb_top.reset_request) begin
+        random_escalation(round, mode, injected);
+        continue;
+      end
       srr_tb_top.wait_cycles(100);
       finish_program();
 
@@ -1113,6 +1122,37 @@ module srr_tests;
       check(injected == 0 || info[31], "random: upsets but no error logged");
       expect_register(RegStatus, 32'h0, StatusEscalated, "random: no escalation");
     end
+    note($sformatf("random: %0d rounds, %0d escalated", rounds, random_escalations));
+  endtask
+
+  // An upset may escalate only where the specification turns its rollback into an escalation:
+  // inside the trap or SYSTEM window (cause 12) or past the retry limit (cause 11)
+  task automatic random_escalation(input int round, input srr_mode_e mode,
+                                   input int unsigned injected);
+    logic [31:0] info;
+    logic [31:0] status;
+    int ctx;
+    random_escalations++;
+    read_register(RegErrInfo, info);
+    read_register(RegStatus, status);
+    ctx = int'(info[4]);
+    note($sformatf("random: round %0d escalated after %0d upsets, ERR_INFO %08x", round, injected,
+                   info));
+    check(injected != 0, "random: escalation with no upset injected");
+    check(status[2], $sformatf("random: reset request without STATUS.ESCALATED, %08x", status));
+    check(info[31], "random: escalation with no error logged");
+    check(mode == MODE_SPLIT || ctx == 0, $sformatf("random: escalation logged for context %0d",
+                                                    ctx));
+    if (info[3:0] == 4'(ERR_SYSTEM_WINDOW)) begin
+      check(srr_tb_top.u_campaign.system_window(ctx), $sformatf(
+            "random: cause 12 with no trap or SYSTEM commit of context %0d since its VP", ctx));
+    end else if (info[3:0] == 4'(ERR_RETRY_LIMIT)) begin
+      check(srr_tb_top.u_campaign.retry_reached(ctx), "random: cause 11 below the retry limit");
+    end else begin
+      srr_tb_top.error($sformatf("random: escalation with cause %0d, which an upset of a core may not escalate",
+                                 info[3:0]));
+    end
+    check(srr_tb_top.irq, "random: irq_o low after escalation");
   endtask
 
   // An error during a restore starts the beats again
@@ -1312,6 +1352,7 @@ module srr_tests;
       "system_escalation": test_system_escalation();
       "device_once": test_device_once();
       "drain_switch": test_drain_switch();
+      "campaign": srr_tb_top.u_campaign.run();
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase
     srr_tb_top.u_model.report();

@@ -1,0 +1,171 @@
+// Upset sites inside the block
+
+// Every hierarchical path into the design that an injection uses is kept in this module.
+module srr_upset_sites
+  import srr_pkg::*;
+();
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned Rows = JournalEntries / NumBanks;
+  localparam int unsigned TagBits = WordAddrWidth + StrbWidth + 2;
+  localparam int unsigned SlotsPerWord = 2;
+
+  // Journal tags and state, read whole
+  logic [JournalEntries-1:0] tag_written;
+  logic [JournalEntries-1:0] tag_validated;
+  srr_word_addr_t [JournalEntries-1:0] tag_word_addr;
+
+  assign tag_written   = srr_tb_top.u_dut.u_journal.u_tags.written_q;
+  assign tag_validated = srr_tb_top.u_dut.u_journal.u_tags.validated_q;
+  assign tag_word_addr = srr_tb_top.u_dut.u_journal.u_tags.word_addr_q;
+
+  // Checkpoint slot selects and dirty bits per file
+  logic [NumCores-1:0][CheckpointWords-1:0] checkpoint_select;
+  logic [NumCores-1:0][CheckpointWords-1:0] checkpoint_dirty;
+
+  assign checkpoint_select[0] = srr_tb_top.u_dut.u_checkpoint.g_file[0].u_file.select_q;
+  assign checkpoint_select[1] = srr_tb_top.u_dut.u_checkpoint.g_file[1].u_file.select_q;
+  assign checkpoint_dirty[0]  = srr_tb_top.u_dut.u_checkpoint.g_file[0].u_file.dirty_q;
+  assign checkpoint_dirty[1]  = srr_tb_top.u_dut.u_checkpoint.g_file[1].u_file.dirty_q;
+
+  // Requests, applied by the generated blocks below at the next falling edge
+  int unsigned ram_requests;
+  int unsigned ram_slot;
+  logic [JournalRamWidth-1:0] ram_mask;
+  int unsigned tag_requests;
+  int unsigned tag_slot;
+  logic [TagBits-1:0] tag_mask;
+  int unsigned checkpoint_requests;
+  int unsigned checkpoint_file;
+  int unsigned checkpoint_word;
+  int unsigned checkpoint_slot;
+  logic [CheckpointCodeWidth-1:0] checkpoint_mask;
+
+  initial begin
+    ram_requests = 0;
+    tag_requests = 0;
+    checkpoint_requests = 0;
+  end
+
+  // Journal SRAM words: entry s sits in bank s mod 2, row s / 2
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_ram
+    int unsigned done = 0;
+    always @(negedge srr_tb_top.clk) begin
+      if (ram_requests != done) begin
+        done = ram_requests;
+        if (ram_slot % NumBanks == bank) begin
+          srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] =
+              srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] ^
+              ram_mask;
+        end
+      end
+    end
+  end
+
+  // Journal tag fields: word address, mask, device flag and parity, from bit 0 up. The flops
+  // belong to the block's own processes, so a flip is a force released a moment later, which
+  // leaves the flipped value in the flop until its next write.
+  for (genvar slot = 0; slot < JournalEntries; slot++) begin : g_tag
+    int unsigned done = 0;
+    srr_word_addr_t word_addr;
+    srr_strb_t mask;
+    logic device;
+    logic parity;
+    always @(negedge srr_tb_top.clk) begin
+      if (tag_requests != done) begin
+        done = tag_requests;
+        if (tag_slot == slot) begin
+          word_addr = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q ^
+              tag_mask[WordAddrWidth-1:0];
+          mask = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q ^
+              tag_mask[WordAddrWidth+:StrbWidth];
+          device = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q ^
+              tag_mask[WordAddrWidth+StrbWidth];
+          parity = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q ^
+              tag_mask[WordAddrWidth+StrbWidth+1];
+          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q = word_addr;
+          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q = mask;
+          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q = device;
+          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q = parity;
+          #1ns;
+          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q;
+          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q;
+          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q;
+          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q;
+        end
+      end
+    end
+  end
+
+  // Checkpoint slots
+  for (genvar file = 0; file < NumCores; file++) begin : g_file
+    for (genvar word = 0; word < CheckpointWords; word++) begin : g_word
+      for (genvar slot = 0; slot < SlotsPerWord; slot++) begin : g_slot
+        int unsigned done = 0;
+        logic [CheckpointCodeWidth-1:0] value;
+        always @(negedge srr_tb_top.clk) begin
+          if (checkpoint_requests != done) begin
+            done = checkpoint_requests;
+            if (checkpoint_file == file && checkpoint_word == word && checkpoint_slot == slot)
+                begin
+              value = srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
+                  .slot_q ^ checkpoint_mask;
+              force srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
+                  .slot_q = value;
+              #1ns;
+              release srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
+                  .slot_q;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Flip bits of the SRAM word of a journal entry (data 39:8, check bits 7:0)
+  task automatic flip_journal_word(input int unsigned slot, input logic [JournalRamWidth-1:0] mask);
+    ram_slot = slot;
+    ram_mask = mask;
+    ram_requests++;
+  endtask
+
+  task automatic flip_journal_tag(input int unsigned slot, input logic [TagBits-1:0] mask);
+    tag_slot = slot;
+    tag_mask = mask;
+    tag_requests++;
+  endtask
+
+  task automatic flip_checkpoint(input int unsigned file, input int unsigned word,
+                                 input int unsigned slot,
+                                 input logic [CheckpointCodeWidth-1:0] mask);
+    checkpoint_file = file;
+    checkpoint_word = word;
+    checkpoint_slot = slot;
+    checkpoint_mask = mask;
+    checkpoint_requests++;
+  endtask
+
+  function automatic logic entry_occupied(input int unsigned slot);
+    return tag_written[slot];
+  endfunction
+
+  function automatic logic entry_validated(input int unsigned slot);
+    return tag_validated[slot];
+  endfunction
+
+  function automatic logic [AddrWidth-1:0] entry_address(input int unsigned slot);
+    return {tag_word_addr[slot], 2'b00};
+  endfunction
+
+  // The checkpoint slot of a word, and its log slot while the word is dirty
+  function automatic int unsigned checkpoint_slot_of(input int unsigned file,
+                                                     input int unsigned word);
+    return 32'(checkpoint_select[file][word]);
+  endfunction
+
+  function automatic logic checkpoint_dirty_word(input int unsigned file, input int unsigned word);
+    return checkpoint_dirty[file][word];
+  endfunction
+
+endmodule
