@@ -37,21 +37,21 @@ module srr_campaign;
 
   // One injection and what was seen after it
   typedef struct {
-    int unsigned     number;
-    site_e           site;
-    int unsigned     bits;
-    int              ctx;
-    int              core;
-    int unsigned     index;
-    int unsigned     word;
-    int unsigned     slot;
-    bit              validated;
-    bit              system_opcode;
-    logic [31:0]     address;
+    int unsigned           number;
+    site_e                 site;
+    int unsigned           bits;
+    int                    ctx;
+    int                    core;
+    int unsigned           index;
+    int unsigned           word;
+    int unsigned           slot;
+    bit                    validated;
+    bit                    system_opcode;
+    logic [31:0]           address;
     logic [CommitBits-1:0] mask;
-    longint unsigned cycle;
-    string           mode;
-    string           program_name;
+    longint unsigned       cycle;
+    string                 mode;
+    string                 program_name;
   } injection_t;
 
   // Totals
@@ -82,7 +82,7 @@ module srr_campaign;
     for (int core = 0; core < NumCores; core++) begin
       if (srr_tb_top.dut_core_commit[core].valid && (srr_tb_top.dut_core_commit[core].trap ||
           srr_tb_top.dut_core_commit[core].insn[6:0] == 7'b1110011)) begin
-        last_system_cycle[(srr_tb_top.mode == MODE_SPLIT) ? core : 0] = srr_tb_top.cycle;
+        last_system_cycle[(srr_tb_top.mode==MODE_SPLIT)?core : 0] = srr_tb_top.cycle;
       end
     end
   end
@@ -130,26 +130,51 @@ module srr_campaign;
     string where;
     case (item.site)
       SITE_JOURNAL_WORD, SITE_JOURNAL_TAG:
-      where = $sformatf("entry %0d (%s, word %08x) bits %0h", item.slot,
-                        item.validated ? "validated" : "open", item.address, item.mask[39:0]);
+      where = $sformatf(
+          "entry %0d (%s, word %08x) bits %0h",
+          item.slot,
+          item.validated ? "validated" : "open",
+          item.address,
+          item.mask[39:0]
+      );
       SITE_CHECKPOINT:
-      where = $sformatf("file %0d word %0d slot %0d (%s) bits %0h", item.index, item.word,
-                        item.slot, item.validated ? "checkpoint" : "log",
-                        item.mask[CheckpointCodeWidth-1:0]);
+      where = $sformatf(
+          "file %0d word %0d slot %0d (%s) bits %0h",
+          item.index,
+          item.word,
+          item.slot,
+          item.validated ? "checkpoint" : "log",
+          item.mask[CheckpointCodeWidth-1:0]
+      );
       SITE_REGISTER:
-      where = $sformatf("core%0d %s bits %08x", item.core,
-                        (item.index == 0) ? "pc" : $sformatf("x%0d", item.index), item.mask[31:0]);
-      default:
-      where = $sformatf("core%0d record bits %0h", item.core, item.mask);
+      where = $sformatf(
+          "core%0d %s bits %08x",
+          item.core,
+          (item.index == 0) ? "pc" : $sformatf(
+              "x%0d", item.index
+          ),
+          item.mask[31:0]
+      );
+      default: where = $sformatf("core%0d record bits %0h", item.core, item.mask);
     endcase
-    return $sformatf("#%0d %s, %0d-bit, %s, context %0d, %s %s mode, cycle %0d", item.number,
-                     site_name(item.site), item.bits, where, item.ctx, item.program_name, item.mode,
-                     item.cycle);
+    return $sformatf(
+        "#%0d %s, %0d-bit, %s, context %0d, %s %s mode, cycle %0d",
+        item.number,
+        site_name(
+            item.site
+        ),
+        item.bits,
+        where,
+        item.ctx,
+        item.program_name,
+        item.mode,
+        item.cycle
+    );
   endfunction
 
   // A mask of one bit or of two distinct bits below width
   function automatic logic [CommitBits-1:0] draw_mask(input int unsigned width,
-                                                     input int unsigned bits);
+                                                      input int unsigned bits);
     logic [CommitBits-1:0] mask;
     int unsigned first;
     int unsigned second;
@@ -246,8 +271,7 @@ module srr_campaign;
       end
       default: begin
         if (outcome != OUTCOME_ROLLED_BACK) reason = "a commit upset did not roll back";
-        else if (!(cause == 4'(ERR_STORE_CHECK) ||
-                   (lockstep && cause == 4'(ERR_COMMIT_MISMATCH))))
+        else if (!(cause == 4'(ERR_STORE_CHECK) || (lockstep && cause == 4'(ERR_COMMIT_MISMATCH))))
           reason = "cause is not one that a commit upset can raise";
       end
     endcase
@@ -341,8 +365,8 @@ module srr_campaign;
         item.ctx = (srr_tb_top.mode == MODE_SPLIT && item.address >= ProgramBase1 &&
                     item.address < ProgramBase1 + ProgramWindowSize) ? 1 : 0;
         item.core = item.ctx;
-        item.mask = draw_mask((item.site == SITE_JOURNAL_WORD) ? JournalRamWidth : TagBits,
-                              item.bits);
+        item.mask =
+            draw_mask((item.site == SITE_JOURNAL_WORD) ? JournalRamWidth : TagBits, item.bits);
       end
       SITE_CHECKPOINT: begin
         item.index = (srr_tb_top.mode == MODE_SPLIT) ? draw() % 2 : 0;
@@ -351,8 +375,9 @@ module srr_campaign;
         item.word = draw() % CheckpointWords;
         item.slot = srr_tb_top.u_sites.checkpoint_slot_of(item.index, item.word);
         item.validated = 1'b1;
-        if (srr_tb_top.u_sites.checkpoint_dirty_word(item.index, item.word) && draw() % 2 == 1)
-            begin
+        if (srr_tb_top.u_sites.checkpoint_dirty_word(
+                item.index, item.word
+            ) && draw() % 2 == 1) begin
           item.slot = 1 - item.slot;
           item.validated = 1'b0;
         end
@@ -360,7 +385,7 @@ module srr_campaign;
       end
       SITE_REGISTER: begin
         item.index = draw() % 32;
-        item.mask = draw_mask(32, item.bits);
+        item.mask  = draw_mask(32, item.bits);
       end
       default: begin
         item.mask = draw_mask(CommitBits, item.bits);
@@ -376,7 +401,8 @@ module srr_campaign;
       srr_tb_top.u_sites.flip_checkpoint(item.index, item.word, item.slot,
                                          item.mask[CheckpointCodeWidth-1:0]);
       SITE_REGISTER: begin
-        if (item.core == 0) srr_tb_top.u_core0.flip_register_bits(int'(item.index), item.mask[31:0]);
+        if (item.core == 0)
+          srr_tb_top.u_core0.flip_register_bits(int'(item.index), item.mask[31:0]);
         else srr_tb_top.u_core1.flip_register_bits(int'(item.index), item.mask[31:0]);
       end
       default: begin
@@ -409,6 +435,7 @@ module srr_campaign;
     bit dead;
     logic [31:0] info;
     logic [31:0] irq_status;
+    srr_commit_t record;
     string reason;
 
     start = srr_tb_top.cycle;
@@ -420,13 +447,14 @@ module srr_campaign;
 
     // A record flip lands on the next valid record of the core
     if (item.site == SITE_COMMIT) begin
-      while (core_flips_pending(item.core) && !srr_tb_top.reset_request &&
-             srr_tb_top.cycle - start < 64'(EntryWindow)) begin
+      while (core_flips_pending(
+          item.core
+      ) && !srr_tb_top.reset_request && srr_tb_top.cycle - start < 64'(EntryWindow)) begin
         @(negedge srr_tb_top.clk);
       end
       #1ns;
-      item.system_opcode = core_record(item.core).valid &&
-          (core_record(item.core).insn[6:0] == 7'b1110011 || core_record(item.core).trap);
+      record = core_record(item.core);
+      item.system_opcode = record.valid && (record.insn[6:0] == 7'b1110011 || record.trap);
       start = srr_tb_top.cycle;
     end
 
@@ -446,7 +474,7 @@ module srr_campaign;
         SITE_JOURNAL_WORD, SITE_JOURNAL_TAG: begin
           if (!srr_tb_top.u_sites.entry_occupied(item.slot)) begin
             detected = 1'b1;
-            settle = 0;
+            settle   = 0;
           end
         end
         SITE_CHECKPOINT: begin
@@ -508,15 +536,24 @@ module srr_campaign;
       outcome = OUTCOME_MASKED;
     end
     if (!outcome_allowed(item, outcome, info, reason)) begin
-      srr_tb_top.error($sformatf("campaign: %s %s, ERR_INFO %08x, not allowed: %s", describe(item),
-                                 outcome_name(outcome), info, reason));
+      srr_tb_top.error($sformatf(
+                       "campaign: %s %s, ERR_INFO %08x, not allowed: %s",
+                       describe(
+                           item
+                       ),
+                       outcome_name(
+                           outcome
+                       ),
+                       info,
+                       reason
+                       ));
     end
     if (outcome == OUTCOME_MASKED) begin
       srr_tb_top.note($sformatf("campaign: masked %s", describe(item)));
       masked_in_round.push_back(item);
     end else begin
-      srr_tb_top.note($sformatf("campaign: %s %s, ERR_INFO %08x", outcome_name(outcome),
-                                describe(item), info));
+      srr_tb_top.note(
+          $sformatf("campaign: %s %s, ERR_INFO %08x", outcome_name(outcome), describe(item), info));
     end
 
     // Re-arm the log and the interrupt status for the next injection
@@ -541,8 +578,13 @@ module srr_campaign;
             srr_tb_top.u_core1.get_register(index);
         if (value !== srr_tb_top.golden_regs[slot][index] && !register_corrupt(core, index)) begin
           mismatches++;
-          srr_tb_top.note($sformatf("campaign: core%0d register %0d is %08x, golden %08x", core,
-                                    index, value, srr_tb_top.golden_regs[slot][index]));
+          srr_tb_top.note($sformatf(
+                          "campaign: core%0d register %0d is %08x, golden %08x",
+                          core,
+                          index,
+                          value,
+                          srr_tb_top.golden_regs[slot][index]
+                          ));
         end
       end
       if (slot == 0) begin
@@ -587,9 +629,13 @@ module srr_campaign;
     srr_tb_top.u_mem.set_write_latency(draw_range(1, 40));
     srr_tb_top.u_mem.set_write_outstanding(draw_range(2, 8));
     srr_tb_top.u_mem.set_ready_percent(draw_range(40, 100));
-    srr_tb_top.note($sformatf("campaign: round %0d, %s mode, %s, %0d injections done", round,
-                              (mode == MODE_SPLIT) ? "split" : "lockstep",
-                              srr_tb_top.program_file[0], injections_done));
+    srr_tb_top.note($sformatf(
+                    "campaign: round %0d, %s mode, %s, %0d injections done",
+                    round,
+                    (mode == MODE_SPLIT) ? "split" : "lockstep",
+                    srr_tb_top.program_file[0],
+                    injections_done
+                    ));
     srr_tb_top.boot();
     srr_tb_top.reg_write(RegIrqEnable, IrqWatched);
     masked_in_round.delete();
@@ -609,7 +655,7 @@ module srr_campaign;
         srr_tb_top.wait_cycles(400);
         while (!finished && !stop && injections_done < limit && !(single && injected > 0)) begin
           injection_t item;
-          outcome_e outcome;
+          outcome_e   outcome;
           srr_tb_top.wait_cycles(draw_range(interval / 2, 3 * interval / 2));
           @(negedge srr_tb_top.clk);
           if (finished || srr_tb_top.reset_request) begin
@@ -639,8 +685,8 @@ module srr_campaign;
 
     // An escalated round ends here; the next round resets the block
     if (srr_tb_top.reset_request) begin
-      srr_tb_top.note($sformatf("campaign: round %0d escalated after %0d injections", round,
-                                injected));
+      srr_tb_top.note($sformatf(
+                      "campaign: round %0d escalated after %0d injections", round, injected));
       return;
     end
     srr_tb_top.quiesce();
@@ -649,7 +695,9 @@ module srr_campaign;
       if (masked_in_round.size() == 0) begin
         srr_tb_top.error($sformatf(
                          "campaign: round %0d ends with %0d mismatches and no undetected upset",
-                         round, mismatches));
+                         round,
+                         mismatches
+                         ));
       end
       foreach (masked_in_round[index]) begin
         counts[masked_in_round[index].site][OUTCOME_MASKED]--;
@@ -657,8 +705,10 @@ module srr_campaign;
         srr_tb_top.error($sformatf("campaign: missed %s", describe(masked_in_round[index])));
       end
     end
-    srr_tb_top.note($sformatf("campaign: round %0d ends with %0d injections, %0d mismatches",
-                              round, injected, mismatches));
+    srr_tb_top.note(
+        $sformatf(
+        "campaign: round %0d ends with %0d injections, %0d mismatches", round, injected, mismatches
+        ));
   endtask
 
   task automatic report();
@@ -672,8 +722,9 @@ module srr_campaign;
       string line;
       line = $sformatf("campaign: site %-16s", site_name(site_e'(site)));
       for (int outcome = 0; outcome < NumOutcomes; outcome++) begin
-        line = {line, $sformatf(" %s %0d,", outcome_name(outcome_e'(outcome)),
-                                counts[site][outcome])};
+        line = {
+          line, $sformatf(" %s %0d,", outcome_name(outcome_e'(outcome)), counts[site][outcome])
+        };
         outcome_total[outcome] += counts[site][outcome];
       end
       $display("%s", line);
@@ -681,10 +732,11 @@ module srr_campaign;
     caught = outcome_total[OUTCOME_CORRECTED] + outcome_total[OUTCOME_ROLLED_BACK] +
         outcome_total[OUTCOME_ESCALATED];
     total = caught + outcome_total[OUTCOME_MASKED] + outcome_total[OUTCOME_MISSED];
-    $display("campaign: total %0d corrected %0d rolled_back %0d escalated %0d masked %0d missed %0d dead %0d",
-             total, outcome_total[OUTCOME_CORRECTED], outcome_total[OUTCOME_ROLLED_BACK],
-             outcome_total[OUTCOME_ESCALATED], outcome_total[OUTCOME_MASKED],
-             outcome_total[OUTCOME_MISSED], outcome_total[OUTCOME_DEAD]);
+    $display(
+        "campaign: total %0d corrected %0d rolled_back %0d escalated %0d masked %0d missed %0d dead %0d",
+        total, outcome_total[OUTCOME_CORRECTED], outcome_total[OUTCOME_ROLLED_BACK],
+        outcome_total[OUTCOME_ESCALATED], outcome_total[OUTCOME_MASKED],
+        outcome_total[OUTCOME_MISSED], outcome_total[OUTCOME_DEAD]);
     if (total != 0) begin
       $display("campaign: %.3f%% corrected, rolled back or escalated", 100.0 * caught / total);
     end

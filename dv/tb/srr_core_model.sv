@@ -196,7 +196,8 @@ module srr_core_model
 
   // Memory instruction held on the bus until its handshakes or its response
   function automatic pending_t pending_from(exec_t result);
-    return '{
+    return
+    '{
         load: result.load,
         pc: pc_q,
         insn: insn_q,
@@ -205,7 +206,8 @@ module srr_core_model
         address: result.address,
         wdata: result.wdata,
         wstrb: result.wstrb
-    };
+    }
+    ;
   endfunction
 
   function automatic logic csr_known(logic [11:0] address);
@@ -755,7 +757,7 @@ module srr_core_model
       // Upset hooks
       if (flip_register_requests != flip_register_done) begin
         if (flip_register_index == 0) begin
-          pc_q <= (retire_taken ? retire_record.next_pc : pc_q) ^ flip_register_mask;
+          pc_q   <= (retire_taken ? retire_record.next_pc : pc_q) ^ flip_register_mask;
           insn_q <= fetch((retire_taken ? retire_record.next_pc : pc_q) ^ flip_register_mask);
         end else begin
           // Flip the value the register holds after this edge
@@ -903,8 +905,7 @@ module srr_core_model
   endfunction
 
   function automatic logic flips_pending();
-    return flip_register_requests != flip_register_done ||
-        flip_commit_requests != flip_commit_done;
+    return flip_register_requests != flip_register_done || flip_commit_requests != flip_commit_done;
   endfunction
 
   task automatic raise_parity_error();

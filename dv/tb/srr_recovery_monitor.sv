@@ -83,7 +83,8 @@ module srr_recovery_monitor;
         if (srr_tb_top.dut_core_parity_error[core]) begin
           raise_flag(context_of(core),
                      now + ((srr_tb_top.mode == MODE_LOCKSTEP && core == 0) ?
-                            64'(StaggerCycles + 1) : 64'd1), "parity input");
+                            64'(StaggerCycles + 1) : 64'd1),
+                     "parity input");
         end
       end
 
@@ -113,8 +114,9 @@ module srr_recovery_monitor;
       for (int core = 0; core < NumCores; core++) begin
         int ctx;
         ctx = context_of(core);
-        if (srr_tb_top.dut_core_restore[core].restart && episode[ctx] &&
-            core == last_core_of(ctx)) begin
+        if (srr_tb_top.dut_core_restore[core].restart && episode[ctx] && core == last_core_of(
+                ctx
+            )) begin
           int unsigned cycles;
           cycles = int'(now - episode_flag[ctx]);
           recoveries++;
@@ -148,16 +150,16 @@ module srr_recovery_monitor;
     clear();
   end
 
-  always @(negedge srr_tb_top.test_running) begin
+  function automatic void report();
     if (recoveries == 0) begin
       $display("recovery: test %s seed %0d: no rollback", srr_tb_top.test_name, srr_tb_top.seed);
     end else begin
       $display({"recovery: test %s seed %0d: %0d rollbacks, %0d over %0d cycles, worst %0d ",
                 "cycles, context %0d, flag at cycle %0d (%s), restart at cycle %0d"},
-               srr_tb_top.test_name, srr_tb_top.seed, recoveries, over_budget, RecoveryBudget,
-               worst.cycles, worst.ctx, worst.flag, worst.source, worst.restart);
+                 srr_tb_top.test_name, srr_tb_top.seed, recoveries, over_budget, RecoveryBudget,
+                 worst.cycles, worst.ctx, worst.flag, worst.source, worst.restart);
     end
-  end
+  endfunction
 
   initial begin
     clear();

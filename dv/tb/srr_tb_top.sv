@@ -884,6 +884,7 @@ module srr_tb_top;
       end
 
       test_running = 1'b0;
+      u_recovery.report();
       if (test_errors == 0) begin
         tests_passed++;
         $display("[%0d] PASS %s", cycle, test_name);

@@ -1136,21 +1136,23 @@ module srr_tests;
     read_register(RegErrInfo, info);
     read_register(RegStatus, status);
     ctx = int'(info[4]);
-    note($sformatf("random: round %0d escalated after %0d upsets, ERR_INFO %08x", round, injected,
-                   info));
+    note($sformatf(
+         "random: round %0d escalated after %0d upsets, ERR_INFO %08x", round, injected, info));
     check(injected != 0, "random: escalation with no upset injected");
     check(status[2], $sformatf("random: reset request without STATUS.ESCALATED, %08x", status));
     check(info[31], "random: escalation with no error logged");
-    check(mode == MODE_SPLIT || ctx == 0, $sformatf("random: escalation logged for context %0d",
-                                                    ctx));
+    check(mode == MODE_SPLIT || ctx == 0, $sformatf("random: escalation logged for context %0d", ctx
+          ));
     if (info[3:0] == 4'(ERR_SYSTEM_WINDOW)) begin
       check(srr_tb_top.u_campaign.system_window(ctx), $sformatf(
             "random: cause 12 with no trap or SYSTEM commit of context %0d since its VP", ctx));
     end else if (info[3:0] == 4'(ERR_RETRY_LIMIT)) begin
       check(srr_tb_top.u_campaign.retry_reached(ctx), "random: cause 11 below the retry limit");
     end else begin
-      srr_tb_top.error($sformatf("random: escalation with cause %0d, which an upset of a core may not escalate",
-                                 info[3:0]));
+      srr_tb_top.error(
+          $sformatf(
+          "random: escalation with cause %0d, which an upset of a core may not escalate", info[3:0]
+          ));
     end
     check(srr_tb_top.irq, "random: irq_o low after escalation");
   endtask

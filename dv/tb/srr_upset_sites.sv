@@ -107,8 +107,7 @@ module srr_upset_sites
         always @(negedge srr_tb_top.clk) begin
           if (checkpoint_requests != done) begin
             done = checkpoint_requests;
-            if (checkpoint_file == file && checkpoint_word == word && checkpoint_slot == slot)
-                begin
+            if (checkpoint_file == file && checkpoint_word == word && checkpoint_slot == slot) begin
               value = srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
                   .slot_q ^ checkpoint_mask;
               force srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
