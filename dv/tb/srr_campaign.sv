@@ -436,12 +436,16 @@ module srr_campaign;
     logic [31:0] info;
     logic [31:0] irq_status;
     srr_commit_t record;
+    logic [CheckpointCodeWidth-1:0] flipped;
+    bit overwritten;
     string reason;
 
     start = srr_tb_top.cycle;
     settle = 0;
     detected = 1'b0;
     dead = 1'b0;
+    overwritten = 1'b0;
+    flipped = '0;
     discard_seen[item.ctx] = 1'b0;
     stop = 1'b0;
 
@@ -478,6 +482,14 @@ module srr_campaign;
           end
         end
         SITE_CHECKPOINT: begin
+          // A slot written again since the flip no longer holds the upset
+          if (srr_tb_top.cycle == start + 1) begin
+            flipped = srr_tb_top.u_sites.checkpoint_value(item.index, item.word, item.slot);
+          end else if (srr_tb_top.u_sites.checkpoint_value(
+                  item.index, item.word, item.slot
+              ) != flipped) begin
+            overwritten = 1'b1;
+          end
           if (srr_tb_top.cycle - start > 64'(CheckpointWindow)) break;
         end
         SITE_REGISTER: begin
@@ -530,7 +542,7 @@ module srr_campaign;
       outcome = OUTCOME_ROLLED_BACK;
     end else if (info[31]) begin
       outcome = OUTCOME_CORRECTED;
-    end else if (dead) begin
+    end else if (dead || overwritten) begin
       outcome = OUTCOME_DEAD;
     end else begin
       outcome = OUTCOME_MASKED;

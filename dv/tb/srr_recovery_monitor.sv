@@ -151,14 +151,20 @@ module srr_recovery_monitor;
   end
 
   function automatic void report();
+    string line;
+    line = $sformatf("recovery: test %s seed %0d:", srr_tb_top.test_name, srr_tb_top.seed);
     if (recoveries == 0) begin
-      $display("recovery: test %s seed %0d: no rollback", srr_tb_top.test_name, srr_tb_top.seed);
-    end else begin
-      $display({"recovery: test %s seed %0d: %0d rollbacks, %0d over %0d cycles, worst %0d ",
-                "cycles, context %0d, flag at cycle %0d (%s), restart at cycle %0d"},
-                 srr_tb_top.test_name, srr_tb_top.seed, recoveries, over_budget, RecoveryBudget,
-                 worst.cycles, worst.ctx, worst.flag, worst.source, worst.restart);
+      $display("%s no rollback", line);
+      return;
     end
+    line = {
+      line,
+      $sformatf(" %0d rollbacks, %0d over %0d cycles,", recoveries, over_budget, RecoveryBudget)
+    };
+    line = {line, $sformatf(" worst %0d cycles, context %0d,", worst.cycles, worst.ctx)};
+    line = {line, $sformatf(" flag at cycle %0d (%s),", worst.flag, worst.source)};
+    line = {line, $sformatf(" restart at cycle %0d", worst.restart)};
+    $display("%s", line);
   endfunction
 
   initial begin

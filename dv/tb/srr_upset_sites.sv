@@ -29,7 +29,10 @@ module srr_upset_sites
   assign checkpoint_dirty[0]  = srr_tb_top.u_dut.u_checkpoint.g_file[0].u_file.dirty_q;
   assign checkpoint_dirty[1]  = srr_tb_top.u_dut.u_checkpoint.g_file[1].u_file.dirty_q;
 
-  // Requests, applied by the generated blocks below at the next falling edge
+  logic [CheckpointCodeWidth-1:0] checkpoint_code[NumCores][CheckpointWords][SlotsPerWord];
+
+  // Requests; the generated blocks below wake on a new request and apply it at once, so a
+  // test calls the flip tasks at a falling edge
   int unsigned ram_requests;
   int unsigned ram_slot;
   logic [JournalRamWidth-1:0] ram_mask;
@@ -50,15 +53,11 @@ module srr_upset_sites
 
   // Journal SRAM words: entry s sits in bank s mod 2, row s / 2
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_ram
-    int unsigned done = 0;
-    always @(negedge srr_tb_top.clk) begin
-      if (ram_requests != done) begin
-        done = ram_requests;
-        if (ram_slot % NumBanks == bank) begin
-          srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] =
-              srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] ^
-              ram_mask;
-        end
+    always @(ram_requests) begin
+      if (ram_slot % NumBanks == bank) begin
+        srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] =
+            srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] ^
+            ram_mask;
       end
     end
   end
@@ -67,33 +66,29 @@ module srr_upset_sites
   // belong to the block's own processes, so a flip is a force released a moment later, which
   // leaves the flipped value in the flop until its next write.
   for (genvar slot = 0; slot < JournalEntries; slot++) begin : g_tag
-    int unsigned done = 0;
     srr_word_addr_t word_addr;
     srr_strb_t mask;
     logic device;
     logic parity;
-    always @(negedge srr_tb_top.clk) begin
-      if (tag_requests != done) begin
-        done = tag_requests;
-        if (tag_slot == slot) begin
-          word_addr = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q ^
+    always @(tag_requests) begin
+      if (tag_slot == slot) begin
+        word_addr = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q ^
               tag_mask[WordAddrWidth-1:0];
-          mask = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q ^
+        mask = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q ^
               tag_mask[WordAddrWidth+:StrbWidth];
-          device = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q ^
+        device = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q ^
               tag_mask[WordAddrWidth+StrbWidth];
-          parity = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q ^
+        parity = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q ^
               tag_mask[WordAddrWidth+StrbWidth+1];
-          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q = word_addr;
-          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q = mask;
-          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q = device;
-          force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q = parity;
-          #1ns;
-          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q;
-          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q;
-          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q;
-          release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q;
-        end
+        force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q = word_addr;
+        force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q = mask;
+        force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q = device;
+        force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q = parity;
+        #1ns;
+        release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q;
+        release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q;
+        release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q;
+        release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q;
       end
     end
   end
@@ -102,20 +97,18 @@ module srr_upset_sites
   for (genvar file = 0; file < NumCores; file++) begin : g_file
     for (genvar word = 0; word < CheckpointWords; word++) begin : g_word
       for (genvar slot = 0; slot < SlotsPerWord; slot++) begin : g_slot
-        int unsigned done = 0;
         logic [CheckpointCodeWidth-1:0] value;
-        always @(negedge srr_tb_top.clk) begin
-          if (checkpoint_requests != done) begin
-            done = checkpoint_requests;
-            if (checkpoint_file == file && checkpoint_word == word && checkpoint_slot == slot) begin
-              value = srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
+        assign checkpoint_code[file][word][slot] =
+            srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot].slot_q;
+        always @(checkpoint_requests) begin
+          if (checkpoint_file == file && checkpoint_word == word && checkpoint_slot == slot) begin
+            value = srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
                   .slot_q ^ checkpoint_mask;
-              force srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
+            force srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
                   .slot_q = value;
-              #1ns;
-              release srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
+            #1ns;
+            release srr_tb_top.u_dut.u_checkpoint.g_file[file].u_file.g_word[word].g_slot[slot]
                   .slot_q;
-            end
           end
         end
       end
@@ -161,6 +154,11 @@ module srr_upset_sites
   function automatic int unsigned checkpoint_slot_of(input int unsigned file,
                                                      input int unsigned word);
     return 32'(checkpoint_select[file][word]);
+  endfunction
+
+  function automatic logic [CheckpointCodeWidth-1:0] checkpoint_value(
+      input int unsigned file, input int unsigned word, input int unsigned slot);
+    return checkpoint_code[file][word][slot];
   endfunction
 
   function automatic logic checkpoint_dirty_word(input int unsigned file, input int unsigned word);

@@ -20,6 +20,9 @@ is reset by the same reset as the block, because the AXI peers of the block are 
 | `srr_tb_top.u_apb` | `srr_apb_master` | APB4 master on the register port |
 | `srr_tb_top.u_model` | `srr_ref_model` | Reference model (passive) |
 | `srr_tb_top.u_tests` | `srr_tests` | Tests, `task run(input string name)` |
+| `srr_tb_top.u_sites` | `srr_upset_sites` | Upset injection into the journal SRAM words, the journal tag flops and the checkpoint slots |
+| `srr_tb_top.u_campaign` | `srr_campaign` | Upset campaign test and its outcome classes |
+| `srr_tb_top.u_recovery` | `srr_recovery_monitor` | Recovery time from error flag to restart, reported after each test |
 
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
@@ -107,8 +110,16 @@ reported there with `srr_tb_top.error()`.
 | `retired` | Instructions retired since reset (variable) |
 | `protocol_errors` | Protocol violations seen by the core (variable) |
 | `flip_register(int index, int bit_index)` | Flips one bit of a register at the next edge (index 0 flips the PC) |
-| `flip_commit(int bit_index)` | Flips one bit of the next valid commit record (bit of the packed `srr_commit_t`) |
+| `flip_register_bits(int index, logic [31:0] mask)` | Flips the set bits of a register at the next edge |
+| `repair_register_bits(int index, logic [31:0] mask)` | Flips them back and clears the register's flipped mark |
+| `flip_commit(int bit_index)`, `flip_commit_bits(mask)` | Flips bits of the next valid commit record (bits of the packed `srr_commit_t`) |
 | `raise_parity_error()` | Pulses the parity-error output for one cycle |
+| `register_corrupt(int index)` | The register was flipped and has not been written since |
+
+A flipped register carries a mark until it is next written (by a retiring instruction, a
+restore beat, or for the PC every retirement and restart). The core raises `parity_error_o`
+together with the commit record of an instruction that read a marked source register or was
+fetched through a marked PC, so the parity input is high in the cycle that record is presented.
 
 Timing: one instruction per cycle. A store presents AW and W together in the cycle it executes
 and retires at the edge where both handshakes are done. A load presents AR in its cycle and
@@ -117,6 +128,56 @@ B. After an abort, a request already presented stays valid until its handshake, 
 still owed is accepted and dropped; a response still owed at restart is a protocol error. Halt
 lets the instruction of the current cycle finish and raises `halted` after it. Abort raises
 `halted` one cycle later and retires nothing more. Restart loads the PC, drops `halted` and runs.
+
+## Upset campaign (`u_campaign`, `u_sites`)
+
+The `campaign` test runs program rounds (sort, crc, matmul and list in turn, lockstep and split
+mode alternately, random memory timing, interval 256) and injects single- and double-bit upsets
+into live state, one every half to one and a half intervals: the SRAM word (data and check bits)
+of an occupied entry that the drain has not yet read out, the tag flops (word address, mask,
+device flag, parity) of an occupied entry, the checkpoint slot of a word or its log slot while
+the word is dirty (file 0 only in lockstep), a register or the PC of a running core, or its next
+commit record. The site class is drawn with a weight equal to its live bits at that moment. The
+first `+single_runs=K` rounds carry one injection each, and the test stops at `+injections=N`.
+
+Each injection is watched until it is seen or its bound passes, then classed from the block's
+outputs and the error log (interrupts ROLLBACK, CORRECTED and ESCALATION are enabled):
+
+| Class | Seen |
+|---|---|
+| escalated | `reset_request_o` rose; the round ends and the next one resets the block |
+| rolled back | a discard of the site's context |
+| corrected | ERR_INFO holds an error and no rollback or escalation followed |
+| masked | nothing, within the bound |
+| missed | masked, but the round's final compare then failed |
+| dead | a register written again before any read, or not read within 2,000 cycles (then flipped back); not counted |
+
+The bound is the entry's release from the journal plus the 48-cycle recovery budget for journal
+sites, 1,000 cycles for checkpoint slots (the specification gives no scrub period), the read or
+overwrite of a register, and 64 cycles after the flipped record for commit outputs. Every class
+other than masked and dead is checked against the specification's error outcome table: the
+cause code, the context, and whether that upset may roll back, be corrected or escalate (cause 12
+only with a trap or SYSTEM commit of the context since its last VP, cause 11 only after
+RETRY_LIMIT rollbacks of the epoch). A class the table does not allow fails the test, and so does
+a miss. Every drained write is checked by the reference model as it happens, and every round that
+does not escalate ends with the compare against the golden state, leaving out registers that
+still carry an unread flip.
+
+`make campaign` runs `CAMPAIGN_SHARDS` shards on seeds 1 and up, `CAMPAIGN_INJECTIONS` in all,
+prints every masked or missed injection and every outcome that was not allowed, and sums the
+figure; it fails below 99.9%, on a failed shard, or on a shard log without its closing lines.
+
+## Recovery time (`u_recovery`)
+
+The monitor measures every rollback from its error flag to the restart of the last core of the
+context. The flag is the cycle the specification gives for a parity input (the record's cycle on
+the aligned stream) or for a lockstep commit difference, whichever is latest, so an error during
+a restore restarts the count. For errors flagged inside the block (ECC, tag parity, pending-store
+check) the ports show no flag, and the count starts at the discard event, which can be a cycle
+or two after the flag. After each test it prints one `recovery:` line with the worst case, its
+context, flag and restart cycles. `make recovery` reads every log under `build/dv/run` (run
+`make top-test` or `make campaign` first) and prints the worst case over them; it fails above
+48 cycles or when no log holds a rollback.
 
 ## Memory model (`u_mem`) and peripheral (`u_periph`)
 
@@ -189,6 +250,8 @@ peripheral, which QEMU does not have).
 | `make dv-sim` | Verilator build of the bench, `build/dv/sim/Vsrr_tb_top` |
 | `make top-test` | Every line of dv/tb/tests.list, one log per line under `build/dv/run/` |
 | `make perf` | The `perf` test in lockstep and split mode |
+| `make campaign` | The upset campaign, 20,000 injections in shards |
+| `make recovery` | Worst recovery time over the run logs |
 | `make dv-run TEST=name ARGS='+...'` | One run of the bench |
 
 The simulator exits with status 0 whatever the result, and an assertion in the block stops it
