@@ -129,8 +129,9 @@ CAMPAIGN_INJECTIONS ?= 20000
 CAMPAIGN_SHARDS     ?= 16
 CAMPAIGN_SINGLE     ?= 2
 CAMPAIGN_TIMEOUT    ?= 7200
+CAMPAIGN_SEED0      ?= 0
 CAMPAIGN_TARGET     := 99.9
-CAMPAIGN_DIR        := $(DV_RUN)/campaign
+CAMPAIGN_DIR        ?= $(DV_RUN)/campaign
 
 .PHONY: campaign recovery
 
@@ -138,7 +139,7 @@ campaign: $(DV_SIM) dv-programs dv-golden
 	@rm -rf $(CAMPAIGN_DIR) && mkdir -p $(CAMPAIGN_DIR)
 	@echo "campaign: $(CAMPAIGN_INJECTIONS) injections in $(CAMPAIGN_SHARDS) shards"
 	@seq 1 $(CAMPAIGN_SHARDS) | xargs -P $(JOBS) -I{} sh -c 'cd $(DV_CASES) && \
-	  timeout $(CAMPAIGN_TIMEOUT) $(DV_SIM) +test=campaign +seed={} \
+	  timeout $(CAMPAIGN_TIMEOUT) $(DV_SIM) +test=campaign +seed=$$(( $(CAMPAIGN_SEED0) + {} )) \
 	    +injections=$$(( $(CAMPAIGN_INJECTIONS) / $(CAMPAIGN_SHARDS) )) \
 	    +single_runs=$(CAMPAIGN_SINGLE) +timeout=400000000 > $(CAMPAIGN_DIR)/shard_{}.log 2>&1; \
 	  echo "campaign: shard {} $$(grep "^campaign: total" $(CAMPAIGN_DIR)/shard_{}.log || \

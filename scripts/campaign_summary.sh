@@ -22,22 +22,30 @@ done
 # Print every masked or missed injection, and every outcome the specification does not allow
 grep -h 'campaign: masked\|campaign: missed\|not allowed' "$dir"/shard_*.log || true
 
+# An injection during whose window the reference model counted an error is a miss, whatever
+# the block did afterwards
+for shard in $(seq 1 "$shards"); do
+  awk -v shard="$shard" '
+    /ERROR: srr_ref_model/ { seen = 1; next }
+    /campaign: (corrected|rolled back|escalated|masked) #/ {
+      if (seen) { print "campaign: missed (reference model error before its outcome), shard " shard ": " $0 }
+      seen = 0
+    }' "$dir/shard_$shard.log" 2>/dev/null
+done > "$dir/late_misses.txt"
+cat "$dir/late_misses.txt"
+late=$(wc -l < "$dir/late_misses.txt")
+
 # Sum the outcomes
-cat "$dir"/shard_*.log | awk -v target="$target" '
+cat "$dir"/shard_*.log | awk -v target="$target" -v late="$late" '
   /^campaign: total/ {
-    total += $4; corrected += $6; rolled += $8; escalated += $10
-    masked += $12; missed += $14; dead += $16
-  }
-  /^campaign: site/ {
-    site = $3 " " $4
-    for (i = 5; i <= NF; i++) {
-      if ($i ~ /^[0-9]+,$/) { key = site ":" $(i-1); sub(",", "", $i); sites[key] += $i }
-    }
+    total += $3; corrected += $5; rolled += $7; escalated += $9
+    masked += $11; missed += $13; dead += $15
   }
   END {
-    caught = corrected + rolled + escalated
-    printf "campaign: %d injections, %d corrected, %d rolled back, %d escalated, %d masked, %d missed\n", total, corrected, rolled, escalated, masked, missed
-    printf "campaign: %d more upsets hit registers that were written again before any read (dead, not counted)\n", dead
+    caught = corrected + rolled + escalated - late
+    missed += late
+    printf "campaign: %d injections, %d corrected, %d rolled back, %d escalated, %d masked, %d missed (%d of them classed above, after the model saw wrong data)\n", total, corrected, rolled, escalated, masked, missed, late
+    printf "campaign: %d more upsets hit a register or checkpoint slot that was written again before any read, or a register not read within 2,000 cycles (dead, not counted)\n", dead
     if (total == 0) { print "campaign: no injection counted"; exit 1 }
     figure = 100.0 * caught / total
     printf "campaign: %.3f%% corrected, rolled back or escalated, target %s%%\n", figure, target

@@ -1079,6 +1079,11 @@ module srr_tests;
             end
             action = draw() % 8;
             core   = (mode == MODE_SPLIT || action == 0) ? draw() % 2 : 0;
+
+            // Re-arm the log before each upset, so that an escalation logs its own cause
+            if (action < 6) begin
+              expect_write_okay(RegErrInfo, ErrInfoValid, "random: ERR_INFO clear");
+            end
             if (action < 4) begin
               raise_parity(int'(core));
               injected++;

@@ -55,6 +55,8 @@ make lint elab test
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make perf` | Commit-rate loss at interval 256 in both modes |
+| `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
+| `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
@@ -77,6 +79,8 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | @RECOVERY@ | @RECOVERY_MET@ | `make recovery` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | @CAMPAIGN@ | no | `make campaign` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
@@ -101,8 +105,11 @@ as KNOWN without failing.
 | Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
 | A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
 | Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
-| Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
-| Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
+| Upset campaign figure @CAMPAIGN_SHORT@ against 99.9% (`make campaign`) | missed target | @CAMPAIGN_REASON@ |
+| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only @CAMPAIGN_RUN@ were run, so the figure above covers those alone |
+| Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
+| Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
+| Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Coverage, formal and mutant targets | not built | The 30 mutant rows are drawn and committed in `dv/mutants/mutants.tsv`, but their runs are not finished and no mutant target is in CI yet; coverage and SymbiYosys proofs are not started |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | `model/srr_pipeline.m` run time | limit | It explores about 2.5 million states; on a loaded 8-core machine it took 518 s, past the five-minute limit, and on an idle one it has not been timed |

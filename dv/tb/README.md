@@ -150,7 +150,7 @@ outputs and the error log (interrupts ROLLBACK, CORRECTED and ESCALATION are ena
 | corrected | ERR_INFO holds an error and no rollback or escalation followed |
 | masked | nothing, within the bound |
 | missed | masked, but the round's final compare then failed |
-| dead | a register written again before any read, or not read within 2,000 cycles (then flipped back); not counted |
+| dead | a register or checkpoint slot written again before any read, or a register not read within 2,000 cycles (then flipped back); not counted |
 
 The bound is the entry's release from the journal plus the 48-cycle recovery budget for journal
 sites, 1,000 cycles for checkpoint slots (the specification gives no scrub period), the read or
