@@ -84,8 +84,8 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | @RECOVERY@ | @RECOVERY_MET@ | `make recovery` |
-| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | @CAMPAIGN@ | no | `make campaign` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 54 rollbacks in the five campaign shards below (test campaign, seed 1, flag at cycle 8043 from the commit compare, restart at 8067); the other top-level runs were not re-run | yes, for the runs measured | `make recovery` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 89.3% of 300 (5 of the 16 shards, seeds 1 to 5, 60 each): 114 corrected, 44 rolled back, 115 escalated, 27 masked, 5 missed | no | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
@@ -109,8 +109,8 @@ as KNOWN without failing.
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
 | Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
 | A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
-| Upset campaign figure @CAMPAIGN_SHORT@ against 99.9% (`make campaign`) | missed target | @CAMPAIGN_REASON@ |
-| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only @CAMPAIGN_RUN@ were run, so the figure above covers those alone |
+| Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5) |
+| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
 | Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
