@@ -242,9 +242,15 @@ module srr_campaign;
         end
       end
       SITE_JOURNAL_TAG: begin
-        // Parity misses two flipped tag bits, so the entry decode reports them
-        if (!(cause inside {4'(ERR_TAG_PARITY), 4'(ERR_JOURNAL_DOUBLE)}) ||
-            (item.bits == 1 && cause != 4'(ERR_TAG_PARITY))) begin
+        // Parity misses two flipped tag bits, so the entry decode reports them; with the
+        // parity bit among them the code word holds a single error
+        if (item.bits == 2 && item.mask[TagBits-1]) begin
+          if (cause != 4'(ERR_JOURNAL_SINGLE)) reason = "cause is not JOURNAL_SINGLE";
+          else if (outcome == OUTCOME_ESCALATED) reason = "a single code error escalated";
+          else if (outcome == OUTCOME_ROLLED_BACK && item.validated)
+            reason = "a validated entry rolled back";
+        end else if (!(cause inside {4'(ERR_TAG_PARITY), 4'(ERR_JOURNAL_DOUBLE)}) ||
+                     (item.bits == 1 && cause != 4'(ERR_TAG_PARITY))) begin
           reason = "cause is neither TAG_PARITY nor, for two bits, JOURNAL_DOUBLE";
         end else if (item.bits == 1 && outcome == OUTCOME_ESCALATED) begin
           reason = "a single tag error escalated, where the repair decode is correctable";

@@ -109,7 +109,7 @@ as KNOWN without failing.
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
 | Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
 | A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
-| Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5) |
+| Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
 | Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
 | Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
