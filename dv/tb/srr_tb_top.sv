@@ -213,6 +213,11 @@ module srr_tb_top;
 
   srr_tests u_tests ();
 
+  // Upset sites, campaign and recovery time
+  srr_upset_sites u_sites ();
+  srr_campaign u_campaign ();
+  srr_recovery_monitor u_recovery ();
+
   // Ideal data port: every request is taken at once and answered in the next cycle. It writes
   // the memory model through its backdoor, so it is a plain always block.
   for (genvar core = 0; core < NumCores; core++) begin : gen_ideal
@@ -1049,6 +1054,7 @@ module srr_tb_top;
       end
 
       test_running = 1'b0;
+      u_recovery.report();
       if (test_errors == 0) begin
         tests_passed++;
         $display("[%0d] PASS %s", cycle, test_name);
