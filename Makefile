@@ -6,6 +6,19 @@ BUILD       ?= $(ROOT)/build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# Run independent targets in parallel unless -j was given
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS   += -j$(JOBS)
+endif
+
+# Compile the Verilator models through ccache when it is installed. The cache sits in the build
+# folder unless CCACHE_DIR says otherwise, so that a run with an empty HOME still caches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(BUILD)/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
@@ -28,11 +41,24 @@ all: lint elab test
 # Lint
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
-	@echo "lint: verilator -Wall, JournalDepth=128 and $(LAYOUT_DEPTH)"
+# The checkers are linted with the full-size block. The runs without them remain, because only
+# they report a signal that the shipped RTL leaves unused.
+LINT_VERILATOR := lint-verilator-full lint-verilator-layout lint-verilator-checkers
+.PHONY: $(LINT_VERILATOR) elab-full elab-layout
+
+lint-verilator: $(LINT_VERILATOR)
+
+lint-verilator-full:
+	@echo "lint: verilator -Wall, JournalDepth=128"
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module srr_top
+
+lint-verilator-layout:
+	@echo "lint: verilator -Wall, JournalDepth=$(LAYOUT_DEPTH)"
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module srr_top \
 	  -GJournalDepth=$(LAYOUT_DEPTH)
+
+lint-verilator-checkers:
+	@echo "lint: verilator -Wall, JournalDepth=128 with the checkers"
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(SVA_F) \
 	  --top-module srr_top --assert
 
@@ -50,9 +76,12 @@ lint-format:
 	done; exit $$fail
 
 # Elaboration checks: latches, loops, undriven and multiply driven nets
-elab:
-	@mkdir -p $(BUILD)/elab
+elab: elab-full elab-layout
+
+elab-full:
 	scripts/elab_check.sh $(BUILD)/elab 128
+
+elab-layout:
 	scripts/elab_check.sh $(BUILD)/elab $(LAYOUT_DEPTH)
 
 # Tests
@@ -60,6 +89,7 @@ test: unit-test top-test
 
 include dv/unit/unit.mk
 include dv/dv.mk
+include dv/mutants/mutants.mk
 
 # Protocol models (outside CI)
 model:

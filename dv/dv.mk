@@ -30,8 +30,8 @@ DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv
                 dv/tb/srr_periph_model.sv dv/tb/srr_apb_master.sv dv/tb/srr_ref_model.sv \
                 dv/tb/srr_tests.sv dv/tb/srr_tb_top.sv
 DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt)
-DV_VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
-                -j $(JOBS) --output-split 3000 --output-split-cfuncs 300 \
+DV_VFLAGS    := --cc --exe --main --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
+                --output-split 3000 --output-split-cfuncs 300 \
                 -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
 
 .PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
@@ -74,6 +74,7 @@ $(DV_SIM): $(RTL_F) $(SVA_F) $(RTL_SRC) $(SVA_SRC) $(DV_TB_SRC)
 	@mkdir -p $(DV_SIM_DIR)
 	@echo "dv: building the testbench with Verilator"
 	$(VERILATOR) $(DV_VFLAGS) $(DV_WAIVERS) -f $(RTL_F) -f $(SVA_F) $(DV_TB_SRC)
+	+$(MAKE) --no-print-directory -s -C $(DV_SIM_DIR) -f Vsrr_tb_top.mk > $(DV_SIM_DIR)/build.log
 
 # One run: make dv-run TEST=name ARGS='+mode=split +prog0=...'
 TEST ?= program
@@ -83,22 +84,29 @@ dv-run: $(DV_SIM) dv-programs dv-golden
 	cd $(DV_CASES) && $(DV_SIM) +test=$(TEST) $(ARGS) 2>&1 | tee $(DV_RUN)/$(TEST).log
 	@grep -q '^[0-9]* passed, 0 failed$$' $(DV_RUN)/$(TEST).log
 
-# Every line of the test list, in parallel, then one summary line. A run named in the
-# known-failure list is reported as KNOWN and does not fail the target; the list gives its reason.
-DV_KNOWN := dv/tb/known_failures.list
+# Every line of the test list as a target of its own, so that the runs share the make job slots
+# with the other builds, then one summary line. A run named in the known-failure list is reported
+# as KNOWN and does not fail the target; the list gives its reason.
+DV_KNOWN   := dv/tb/known_failures.list
+DV_TESTS   := $(shell sed -e 's/\#.*//' -e '/^\s*$$/d' $(DV_TEST_LIST) | cut -d' ' -f1)
+DV_RESULTS := $(addprefix $(DV_RUN)/,$(addsuffix .result,$(DV_TESTS)))
 
-top-test: $(DV_SIM) dv-programs dv-golden
+.PHONY: dv-force
+
+$(DV_RESULTS): $(DV_RUN)/%.result: $(DV_SIM) dv-programs dv-golden dv-force
 	@mkdir -p $(DV_RUN)
-	@echo "dv: running $(DV_TEST_LIST)"
-	@sed -e 's/#.*//' -e '/^\s*$$/d' $(DV_TEST_LIST) | \
-	  xargs -P $(JOBS) -L 1 sh -c 'name=$$0; \
-	    cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) "$$@" > $(DV_RUN)/$$name.log 2>&1; \
-	    if grep -q "^[0-9]* passed, 0 failed$$" $(DV_RUN)/$$name.log; then \
-	      echo "PASS $$name"; \
-	    elif grep -q "^$$name[[:space:]]" $(ROOT)/$(DV_KNOWN); then \
-	      echo "KNOWN $$name (known issue, see $(DV_KNOWN))"; \
-	    else echo "FAIL $$name (see $(DV_RUN)/$$name.log)"; fi' \
-	  | tee $(DV_RUN)/summary.txt
+	@args=$$(sed -e 's/#.*//' $(DV_TEST_LIST) | awk '$$1 == "$*" { $$1 = ""; print }'); \
+	  began=$$(date +%s); \
+	  (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args > $(DV_RUN)/$*.log 2>&1); \
+	  took="$$(( $$(date +%s) - began )) s"; \
+	  if grep -q "^[0-9]* passed, 0 failed$$" $(DV_RUN)/$*.log; then \
+	    echo "PASS $* ($$took)"; \
+	  elif grep -q "^$*[[:space:]]" $(DV_KNOWN); then \
+	    echo "KNOWN $* ($$took, known issue, see $(DV_KNOWN))"; \
+	  else echo "FAIL $* ($$took, see $(DV_RUN)/$*.log)"; fi | tee $@
+
+top-test: $(DV_RESULTS)
+	@cat $(DV_RESULTS) > $(DV_RUN)/summary.txt
 	@passed=$$(grep -c '^PASS' $(DV_RUN)/summary.txt); \
 	  known=$$(grep -c '^KNOWN' $(DV_RUN)/summary.txt); \
 	  failed=$$(grep -c '^FAIL' $(DV_RUN)/summary.txt); \

@@ -1,13 +1,22 @@
 # Mutation testing: every row of the table against its unit test
 
 MUTANTS_TABLE   := dv/mutants/mutants.tsv
-MUTANTS_JOBS    ?= $(JOBS)
+MUTANTS_BUILD   := $(BUILD)/mutants
 MUTANTS_TIMEOUT ?= 1800
+MUTANTS_IDS     := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 }' $(MUTANTS_TABLE))
+MUTANTS_RESULTS := $(addprefix $(MUTANTS_BUILD)/,$(addsuffix .result,$(MUTANTS_IDS)))
 
-.PHONY: mutants
+.PHONY: mutants mutants-force
 
-mutants:
-	@echo "mutants: running $(MUTANTS_TABLE) on $(MUTANTS_JOBS) workers"
-	@mkdir -p $(BUILD)/mutants
-	python3 scripts/mutants.py --root $(ROOT) --table $(MUTANTS_TABLE) run --check \
-	  --build $(BUILD)/mutants --jobs $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT)
+mutants: $(MUTANTS_RESULTS)
+	@echo "mutants: judging $(words $(MUTANTS_IDS)) rows"
+	python3 scripts/mutants.py judge --build $(MUTANTS_BUILD)
+
+# Start a row once the unmutated test of its unit has passed
+define MUTANT_RULE
+$(MUTANTS_BUILD)/$(1).result: unit-$(2) mutants-force
+	@mkdir -p $(MUTANTS_BUILD)
+	+python3 scripts/mutants.py run $(1) --build $(MUTANTS_BUILD) --timeout $(MUTANTS_TIMEOUT)
+endef
+$(foreach row,$(MUTANTS_IDS),$(eval $(call MUTANT_RULE,$(row),$(shell \
+  awk -F'\t' '$$1 == "$(row)" { print $$2 }' $(MUTANTS_TABLE)))))

@@ -5,13 +5,14 @@ BUILD ?= $(ROOT)/build/unit/coreside
 SEED  ?= 1
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD
+VFLAGS = --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
 	@echo "coreside: building"
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/coreside/tb.f --top-module srr_coreside_tb \
 	  -Mdir $(BUILD) -o srr_coreside_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_coreside_tb.mk >/dev/null
 	@echo "coreside: running with seed $(SEED)"
 	$(BUILD)/srr_coreside_tb +seed=$(SEED) | tee $(BUILD)/run.log
 	grep -q "coreside: PASS" $(BUILD)/run.log

@@ -6,7 +6,7 @@ SEED  ?= 1
 DEPTH ?= 128
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
@@ -14,6 +14,7 @@ test:
 	@mkdir -p $(BUILD)/$(DEPTH)
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/drain/tb.f --top-module srr_drain_tb \
 	  -GJournalDepth=$(DEPTH) -Mdir $(BUILD)/$(DEPTH) -o srr_drain_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_drain_tb.mk >/dev/null
 	@echo "drain: running with seed $(SEED)"
 	$(BUILD)/$(DEPTH)/srr_drain_tb +seed=$(SEED) +verilator+seed+$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
 	grep -q "drain: PASS" $(BUILD)/$(DEPTH)/run.log

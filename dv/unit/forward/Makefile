@@ -6,7 +6,7 @@ SEED  ?= 1
 DEPTH ?= 128
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
@@ -14,6 +14,7 @@ test:
 	@mkdir -p $(BUILD)/$(DEPTH)
 	cd $(ROOT) && verilator $(VFLAGS) -GDepth=$(DEPTH) -f dv/unit/forward/tb.f \
 	  --top-module srr_forward_tb -Mdir $(BUILD)/$(DEPTH) -o srr_forward_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_forward_tb.mk >/dev/null
 	@echo "forward: running with seed $(SEED)"
 	$(BUILD)/$(DEPTH)/srr_forward_tb +seed=$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
 	grep -q "forward: PASS" $(BUILD)/$(DEPTH)/run.log

@@ -5,13 +5,14 @@ BUILD ?= $(ROOT)/build/unit/hsiao
 SEED  ?= 1
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
 	@echo "hsiao: building"
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/hsiao/tb.f --top-module srr_hsiao_tb \
 	  -Mdir $(BUILD) -o srr_hsiao_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_hsiao_tb.mk >/dev/null
 	@echo "hsiao: running with seed $(SEED)"
 	$(BUILD)/srr_hsiao_tb +seed=$(SEED) | tee $(BUILD)/run.log
 	grep -q "hsiao: PASS" $(BUILD)/run.log

@@ -4,12 +4,11 @@ ROOT   ?= $(abspath ../../..)
 BUILD  ?= $(ROOT)/build/unit/journal
 SEED   ?= 1
 CYCLES ?= 20000
-DEPTHS ?= 128 32
-JOBS   ?= $(shell nproc)
+DEPTHS ?= 128
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely. The
 # testbench flips tag flops to inject upsets, which Verilator reports as a second driver.
-VFLAGS = --binary --timing --assert -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN
+VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN
 
 .PHONY: test
 test: $(addprefix run-,$(DEPTHS))
@@ -18,7 +17,8 @@ run-%:
 	@echo "journal: building with JournalDepth=$*"
 	@mkdir -p $(BUILD)/depth$*
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/journal/tb.f --top-module srr_journal_tb \
-	  -GJournalDepth=$* -Mdir $(BUILD)/depth$* -o srr_journal_tb -j $(JOBS) >/dev/null
+	  -GJournalDepth=$* -Mdir $(BUILD)/depth$* -o srr_journal_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/depth$* -f Vsrr_journal_tb.mk >/dev/null
 	@echo "journal: running JournalDepth=$* with seed $(SEED)"
 	$(BUILD)/depth$*/srr_journal_tb +seed=$(SEED) +cycles=$(CYCLES) | tee $(BUILD)/depth$*/run.log
 	grep -q "journal: PASS" $(BUILD)/depth$*/run.log

@@ -6,13 +6,14 @@ ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/sequencer
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD -Wno-fatal
+VFLAGS = --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD -Wno-fatal
 
 .PHONY: test
 test:
 	@echo "sequencer: building"
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/sequencer/tb.f --top-module srr_sequencer_tb \
 	  -Mdir $(BUILD) -o srr_sequencer_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_sequencer_tb.mk >/dev/null
 	@echo "sequencer: running"
 	set -o pipefail; $(BUILD)/srr_sequencer_tb | tee $(BUILD)/run.log
 	grep -q ", 0 failed" $(BUILD)/run.log
