@@ -1294,24 +1294,148 @@ module srr_tests;
     note($sformatf("drain_switch: running in %s mode", mode_name(mode)));
   endtask
 
-  // Test selection
+  // Loads looked up while a VP validates the entries they read. Drain writes are held, so that
+  // memory does not yet hold the bytes of the validated entry, and are let go only while core 0
+  // retires nothing, because a load may have to wait for an older entry to drain.
+  int unsigned vp_load_spans;
+  int unsigned vp_load_releases;
+  bit [15:0] vp_load_offsets;
+
+  task automatic watch_vp_loads();
+    bit load_open;
+    longint unsigned accepted;
+    longint unsigned last_commits;
+    int unsigned quiet;
+    load_open = 1'b0;
+    accepted = 0;
+    last_commits = srr_tb_top.commits[0];
+    quiet = 0;
+    forever begin
+      @(negedge srr_tb_top.clk);
+
+      // Count the VPs that come while a load of core 0 is in the block
+      if (load_open && srr_tb_top.validate[0]) begin
+        vp_load_spans++;
+        if (srr_tb_top.cycle - accepted < 16) begin
+          vp_load_offsets[4'(srr_tb_top.cycle-accepted)] = 1'b1;
+        end
+      end
+      if (srr_tb_top.dut_core_axi_req[0].ar_valid && srr_tb_top.dut_core_axi_rsp[0].ar_ready) begin
+        load_open = 1'b1;
+        accepted  = srr_tb_top.cycle;
+      end
+      if (srr_tb_top.dut_core_axi_rsp[0].r_valid && srr_tb_top.dut_core_axi_req[0].r_ready) begin
+        load_open = 1'b0;
+      end
+
+      // Let the drain go while core 0 stands still, hold it again once it moves
+      if (srr_tb_top.commits[0] != last_commits) begin
+        last_commits = srr_tb_top.commits[0];
+        quiet = 0;
+        srr_tb_top.u_mem.set_write_outstanding(0);
+      end else begin
+        quiet++;
+        if (quiet == 300) begin
+          vp_load_releases++;
+          srr_tb_top.u_mem.set_write_outstanding(8);
+        end
+      end
+    end
+  endtask
+
+  task automatic test_vp_load();
+    for (int mode = 0; mode < 2; mode++) begin
+      note($sformatf(
+           "vp_load: %s mode, interval 16, drain writes held", mode_name(srr_mode_e'(mode))));
+      prepare(srr_mode_e'(mode), "t_vp_load", "t_vp_load", 16);
+      vp_load_spans = 0;
+      vp_load_releases = 0;
+      vp_load_offsets = '0;
+      srr_tb_top.u_mem.set_write_outstanding(0);
+      srr_tb_top.boot();
+      fork
+        watch_vp_loads();
+      join_none
+      srr_tb_top.wait_halt();
+      disable fork;
+      srr_tb_top.u_mem.set_write_outstanding(8);
+      note($sformatf(
+           "vp_load: %0d VPs while a load was in the block, at offsets %04x, drain let go %0d times",
+           vp_load_spans,
+           vp_load_offsets,
+           vp_load_releases
+           ));
+      check(vp_load_spans != 0, "vp_load: no VP came while a load of core 0 was in the block");
+      finish_program();
+    end
+  endtask
+
+  // Test selection. Start each test in a fork of its own, so that Verilator builds it as a
+  // separate coroutine, because inlined together the tests make one C++ function too large to
+  // compile in reasonable time.
   task automatic run(input string name);
     random_state = srr_tb_top.seed + 32'd1;
     case (name)
-      "programs_lockstep": test_programs(MODE_LOCKSTEP);
-      "programs_split": test_programs(MODE_SPLIT);
-      "store_merge": test_store_merge();
-      "load_sources": test_load_sources();
-      "full_journal": test_full_journal();
-      "drain_slverr": test_drain_slverr();
-      "core_bursts": test_core_bursts();
-      "reset_traffic": test_reset_traffic();
-      "registers": test_registers();
-      "random": test_random();
-      "restore_error": test_restore_error();
-      "system_escalation": test_system_escalation();
-      "device_once": test_device_once();
-      "drain_switch": test_drain_switch();
+      "programs_lockstep":
+      fork
+        test_programs(MODE_LOCKSTEP);
+      join
+      "programs_split":
+      fork
+        test_programs(MODE_SPLIT);
+      join
+      "store_merge":
+      fork
+        test_store_merge();
+      join
+      "load_sources":
+      fork
+        test_load_sources();
+      join
+      "full_journal":
+      fork
+        test_full_journal();
+      join
+      "drain_slverr":
+      fork
+        test_drain_slverr();
+      join
+      "core_bursts":
+      fork
+        test_core_bursts();
+      join
+      "reset_traffic":
+      fork
+        test_reset_traffic();
+      join
+      "registers":
+      fork
+        test_registers();
+      join
+      "random":
+      fork
+        test_random();
+      join
+      "restore_error":
+      fork
+        test_restore_error();
+      join
+      "system_escalation":
+      fork
+        test_system_escalation();
+      join
+      "device_once":
+      fork
+        test_device_once();
+      join
+      "drain_switch":
+      fork
+        test_drain_switch();
+      join
+      "vp_load":
+      fork
+        test_vp_load();
+      join
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase
     srr_tb_top.u_model.report();
