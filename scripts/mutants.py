@@ -1,18 +1,16 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into a table and run them against the unit tests."""
+"""Draw one-line RTL mutants into a table, apply them to copies and run their unit tests."""
 
 import argparse
-import concurrent.futures
+import collections
 import hashlib
 import os
 import random
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import tempfile
-import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -35,9 +33,6 @@ UNITS = {
     "hsiao": ["srr_hsiao_enc.sv", "srr_hsiao_dec.sv"],
     "sequencer": ["srr_sequencer*.sv", "srr_apb_*.sv"],
 }
-
-# Units by build time, slowest first
-UNIT_ORDER = ["journal", "checkpoint", "sequencer", "drain", "forward", "coreside", "hsiao"]
 
 # Units whose unit test runs long enough to want an optimized model
 SLOW_SIMULATION = ["forward"]
@@ -67,24 +62,9 @@ STATEMENT_END = re.compile(r"(;|\bbegin|\bbegin\s*:\s*\w+|\bend|\bendcase|\belse
 
 # Operators, in the fixed order used for the draw
 OPERATORS = [
-    ("eq-ne", "`==` becomes `!=`"),
-    ("ne-eq", "`!=` becomes `==`"),
-    ("land-lor", "`&&` becomes `||`"),
-    ("lor-land", "`||` becomes `&&`"),
-    ("and-or", "binary `&` becomes `|`"),
-    ("or-and", "binary `|` becomes `&`"),
-    ("plus-minus", "`+ 1` becomes `- 1`"),
-    ("minus-plus", "`- 1` becomes `+ 1`"),
-    ("one-zero", "`1'b1` becomes `1'b0`"),
-    ("zero-one", "`1'b0` becomes `1'b1`"),
-    ("lt-le", "`<` becomes `<=`"),
-    ("le-lt", "`<=` (comparison) becomes `<`"),
-    ("gt-ge", "`>` becomes `>=`"),
-    ("ge-gt", "`>=` becomes `>`"),
-    ("invert-if", "`if (c)` becomes `if (!(c))`"),
-    ("swap-ternary", "`c ? a : b` becomes `c ? b : a`"),
-    ("drop-or-term", "one term of an `|` or `||` chain is removed"),
-    ("drop-not", "a `!` or `~` in front of an operand is removed"),
+    "eq-ne", "ne-eq", "land-lor", "lor-land", "and-or", "or-and", "plus-minus", "minus-plus",
+    "one-zero", "zero-one", "lt-le", "le-lt", "gt-ge", "ge-gt", "invert-if", "swap-ternary",
+    "drop-or-term", "drop-not",
 ]
 
 SIMPLE_PATTERNS = {
@@ -153,17 +133,7 @@ def matching_close(text, start):
     return -1
 
 
-class Line:
-    """One source line with its statement context."""
-
-    def __init__(self, path, number, text, head, region_start, control, kind):
-        self.path = path
-        self.number = number
-        self.text = text
-        self.head = head
-        self.region_start = region_start
-        self.control = control
-        self.kind = kind
+Line = collections.namedtuple("Line", "path number text head region_start control kind")
 
 
 def classify_lines(path, lines):
@@ -501,7 +471,7 @@ def draw(args):
     identifier = next_id(comments, rows)
     first = identifier
     for unit, kind, line, options in chosen:
-        names = [name for name, _ in OPERATORS if any(option[0] == name for option in options)]
+        names = [name for name in OPERATORS if any(option[0] == name for option in options)]
         pick = random.Random(args.seed * 1000 + identifier)
         operator = pick.choice(names)
         new_text = pick.choice([option[1] for option in options if option[0] == operator])
@@ -528,26 +498,24 @@ def draw(args):
 
 
 def locate(root, row):
-    """Line index of the row's old text, or None when it is gone."""
+    """Line index of the row's old text: its recorded line, or its one place when it moved."""
     path = root / row["file"]
     if not path.exists():
         return None
-    lines = path.read_text().splitlines(keepends=True)
+    lines = path.read_text().splitlines()
     hits = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
     recorded = int(row["line"]) - 1
     if recorded in hits:
         return recorded
-    if len(hits) == 1:
-        return hits[0]
-    return None
+    return hits[0] if len(hits) == 1 else None
 
 
 def apply(root, row):
     path = root / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
     index = locate(root, row)
     if index is None:
         return False
+    lines = path.read_text().splitlines(keepends=True)
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + ("\n" if text.endswith("\n") else "")
@@ -562,121 +530,92 @@ def copy_tree(source, destination):
                     ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
 
 
-def build_options(work, unit):
-    """Make variables that speed up the C++ build without changing the test."""
-    options = []
-
-    # Compile the model without optimization where the simulation is short
-    if unit not in SLOW_SIMULATION:
-        options += ["OPT_FAST=-O0", "OPT_SLOW=-O0"]
-    if shutil.which("ccache"):
-        os.environ.setdefault("CCACHE_DIR", str(work / "ccache"))
-        os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,"
-                              "include_file_ctime")
-        options.append("OBJCACHE=ccache")
-    return options
-
-
-def run_one(source, work, unit, row, timeout):
-    """Build and run one unit test on a copy, with the row's mutation when a row is given.
-
-    The unmutated runs start first and take four build jobs, since the slowest of them sets the
-    length of the whole run.
-    """
-    name = row["id"] if row else f"base-{unit}"
-    folder = work / name
-    copy = folder / "root"
-    build = folder / "build"
-    log_path = folder / "run.log"
-    folder.mkdir(parents=True, exist_ok=True)
-    copy_tree(source, copy)
-    if build.exists():
-        shutil.rmtree(build)
-    build.mkdir(parents=True)
-    if row and not apply(copy, row):
-        return name, "gone", 0.0
-    began = time.monotonic()
-    command = ["make", "--no-print-directory", "-C", str(copy / "dv" / "unit" / unit), "test",
-               f"ROOT={copy}", f"BUILD={build}", f"JOBS={1 if row else 4}"] + build_options(
-                   work, unit)
-    with log_path.open("w") as log:
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # Stop the whole build or simulation, not only make
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return name, "timeout", time.monotonic() - began
-    seconds = time.monotonic() - began
-    if code == 0:
-        return name, "survived" if row else "pass", seconds
-    steps = re.findall(rf"^{unit}: (building|running)", log_path.read_text(errors="replace"),
-                       re.MULTILINE)
-    if not steps or steps[-1] == "building":
-        return name, "no-build", seconds
-    return name, "killed" if row else "fail", seconds
-
-
-def run(args):
-    source = Path(args.root).resolve()
-    table = source / args.table if not Path(args.table).is_absolute() else Path(args.table)
-    work = Path(args.build).resolve()
-    _, rows = read_table(table)
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
-        missing = set(args.ids) - {row["id"] for row in rows}
-        if missing:
-            say(f"run: no such rows: {' '.join(sorted(missing))}")
-            return 1
+def find_row(args):
+    root = Path(args.root).resolve()
+    _, rows = read_table(root / args.table)
+    rows = [row for row in rows if row["id"] == args.id]
     if not rows:
-        say("run: no rows to run")
+        sys.exit(f"mutants: no row {args.id}")
+    return root, rows[0]
+
+
+def apply_command(args):
+    root, row = find_row(args)
+    destination = Path(args.destination).resolve()
+    copy_tree(root, destination)
+    if not apply(destination, row):
+        say(f"mutants: {row['id']} is gone, its line is no longer in {row['file']}")
         return 1
-    units = sorted({row["unit"] for row in rows})
-    jobs = [(unit, None) for unit in units] if args.check else []
-    jobs += [(row["unit"], row) for row in rows]
+    say(f"mutants: {row['id']} applied to {destination / row['file']}")
+    return 0
 
-    # Start the slowest builds first to shorten the whole run
-    jobs.sort(key=lambda job: (UNIT_ORDER.index(job[0]), job[1] is not None))
-    say(f"run: {len(rows)} mutants" + (f" and {len(units)} unmutated unit tests" if args.check
-                                       else "") + f" on {args.jobs} workers in {work}")
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, source, work, unit, row, args.timeout)
-                   for unit, row in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, result, seconds = future.result()
-            results[name] = result
-            say(f"run: {name:16s} {result:9s} {seconds:6.0f} s")
 
-    # Record the results
-    with (work / "results.tsv").open("w") as handle:
-        for row in rows:
-            handle.write(f"{row['id']}\t{row['unit']}\t{results[row['id']]}\n")
-    if not args.check:
-        counts = {}
-        for row in rows:
-            counts[results[row["id"]]] = counts.get(results[row["id"]], 0) + 1
-        say("run: " + ", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
-        return 0
+def run_command(args):
+    """Apply one row to a copy, run its unit test there and write the result file."""
+    root, row = find_row(args)
+    folder = Path(args.build).resolve() / row["id"]
+    copy = folder / "root"
+    copy_tree(root, copy)
+    result = "gone"
+    if apply(copy, row):
+        say(f"mutants: {row['id']} building and running {row['test']}")
 
-    # Judge every row whose unit test passes; at most two rows may be waived
-    passed = failed = skipped = 0
+        # The unit's own test is the judge, so only the C++ optimization is lowered
+        options = [] if row["unit"] in SLOW_SIMULATION else ["OPT_FAST=-O0", "OPT_SLOW=-O0"]
+        command = ["timeout", str(args.timeout), "make",
+                   "--no-print-directory", "-C", str(copy / row["test"]), "test",
+                   f"ROOT={copy}", f"BUILD={folder / 'build'}"] + options
+        with (folder / "run.log").open("w") as log:
+            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+        ran = re.search(rf"^{row['unit']}: running", (folder / "run.log").read_text(),
+                        re.MULTILINE)
+        if code == 0:
+            result = "survived"
+        elif code == 124:
+            result = "timeout"
+        else:
+            result = "killed" if ran else "no-build"
+    (folder.parent / f"{row['id']}.result").write_text(result + "\n")
+    say(f"mutants: {row['id']} {result}")
+    return 0
+
+
+def prove(root, build, row):
+    """Run the row's eqy proof between the tree and a mutated copy."""
+    config = root / "dv" / "mutants" / f"{row['id']}.eqy"
+    if not config.exists():
+        say(f"{row['id']}: no equivalence proof {config.relative_to(root)}")
+        return False
+    folder = build / f"{row['id']}-eqy"
+    gate = folder / "gate"
+    copy_tree(root, gate)
+    if not apply(gate, row):
+        return False
+    text = config.read_text().replace("@GOLD@", str(root)).replace("@GATE@", str(gate))
+    (folder / "proof.eqy").write_text(text)
+    process = subprocess.run(["eqy", "-f", "-d", "proof", "proof.eqy"], cwd=folder,
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (folder / "eqy.log").write_text(process.stdout)
+    return process.returncode == 0 and "PASS" in process.stdout
+
+
+def judge_command(args):
+    """Judge every row from its result file; at most two rows may be waived."""
+    root = Path(args.root).resolve()
+    build = Path(args.build).resolve()
+    _, rows = read_table(root / args.table)
+    passed = failed = 0
     waived = [row["id"] for row in rows if row["disposition"].startswith("waived")]
     if len(waived) > MAXIMUM_WAIVED:
-        say(f"run: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAXIMUM_WAIVED} "
-            "may be")
+        say(f"mutants: {len(waived)} rows are waived ({' '.join(waived)}), at most "
+            f"{MAXIMUM_WAIVED} may be")
         failed += len(waived) - MAXIMUM_WAIVED
     for row in rows:
-        result = results[row["id"]]
+        path = build / f"{row['id']}.result"
+        result = path.read_text().strip() if path.exists() else "not run"
         disposition = row["disposition"]
-        if results[f"base-{row['unit']}"] != "pass":
-            skipped += 1
-            say(f"{row['id']} {row['unit']}: skipped, the unit test does not pass unmutated")
-            continue
         if result == "survived" and disposition.startswith("equivalent"):
-            ok = prove(source, work, row)
+            ok = prove(root, build, row)
             verdict = "survived, proved equivalent" if ok else "survived, equivalence proof fails"
         elif result == "survived" and disposition.startswith("waived"):
             ok = True
@@ -688,61 +627,19 @@ def run(args):
         failed += not ok
         say(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {verdict}"
             f" ({'pass' if ok else 'FAIL'})")
-    if skipped:
-        say(f"{skipped} rows skipped because their unit test does not pass")
-    say(f"{passed} passed, {failed} failed")
+    say(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
-def prove(source, work, row):
-    """Run the row's eqy equivalence proof between the tree and its mutated copy."""
-    config = source / "dv" / "mutants" / f"{row['id']}.eqy"
-    if not config.exists():
-        say(f"{row['id']}: no equivalence proof {config.relative_to(source)}")
-        return False
-    folder = work / f"{row['id']}-eqy"
-    if folder.exists():
-        shutil.rmtree(folder)
-    gate = folder / "gate"
-    copy_tree(source, gate)
-    if not apply(gate, row):
-        return False
-    text = config.read_text().replace("@GOLD@", str(source)).replace("@GATE@", str(gate))
-    (folder / "proof.eqy").write_text(text)
-    process = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "proof"], cwd=folder,
-                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    (folder / "eqy.log").write_text(process.stdout)
-    return process.returncode == 0 and "PASS" in process.stdout
-
-
-def apply_command(args):
-    source = Path(args.root).resolve()
-    table = source / args.table if not Path(args.table).is_absolute() else Path(args.table)
-    _, rows = read_table(table)
-    rows = [row for row in rows if row["id"] == args.id]
-    if not rows:
-        say(f"apply: no row {args.id}")
-        return 1
-    destination = Path(args.destination).resolve()
-    copy_tree(source, destination)
-    if not apply(destination, rows[0]):
-        say(f"apply: {args.id} is gone, its line is no longer in {rows[0]['file']}")
-        return 1
-    say(f"apply: {args.id} applied to {destination / rows[0]['file']}")
-    return 0
-
-
 def drop_command(args):
-    source = Path(args.root).resolve()
-    table = source / args.table if not Path(args.table).is_absolute() else Path(args.table)
-    comments, rows = read_table(table)
+    root = Path(args.root).resolve()
+    comments, rows = read_table(root / args.table)
     kept = [row for row in rows if row["id"] != args.id]
     if len(kept) == len(rows):
-        say(f"drop: no row {args.id}")
-        return 1
+        sys.exit(f"mutants: no row {args.id}")
     comments.append(f"# {args.id} left the table: {args.reason}")
-    write_table(table, comments, kept)
-    say(f"drop: {args.id} removed, {len(kept)} rows left")
+    write_table(root / args.table, comments, kept)
+    say(f"mutants: {args.id} removed, {len(kept)} rows left")
     return 0
 
 
@@ -752,34 +649,33 @@ def main():
     parser.add_argument("--table", default=str(TABLE), help="mutation table")
     commands = parser.add_subparsers(dest="command", required=True)
 
-    draw_parser = commands.add_parser("draw", help="draw rows into the table")
-    draw_parser.add_argument("--seed", type=int, required=True)
-    draw_parser.add_argument("--count", type=int, default=TOTAL)
+    command = commands.add_parser("draw", help="draw rows into the table")
+    command.add_argument("--seed", type=int, required=True)
+    command.add_argument("--count", type=int, default=TOTAL)
+    command.set_defaults(handler=draw)
 
-    run_parser = commands.add_parser("run", help="run rows against their unit tests")
-    run_parser.add_argument("ids", nargs="*")
-    run_parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds")
-    run_parser.add_argument("--check", action="store_true",
-                            help="also run the unmutated unit tests and judge every row")
+    command = commands.add_parser("apply", help="copy the tree and apply one row")
+    command.add_argument("id")
+    command.add_argument("destination")
+    command.set_defaults(handler=apply_command)
 
-    apply_parser = commands.add_parser("apply", help="copy the tree and apply one row")
-    apply_parser.add_argument("id")
-    apply_parser.add_argument("destination")
+    command = commands.add_parser("run", help="run one row against its unit test")
+    command.add_argument("id")
+    command.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    command.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds")
+    command.set_defaults(handler=run_command)
 
-    drop_parser = commands.add_parser("drop", help="remove a row that does not build or is gone")
-    drop_parser.add_argument("id")
-    drop_parser.add_argument("reason", choices=["it does not build", "its line is gone"])
+    command = commands.add_parser("judge", help="judge every row from its result")
+    command.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    command.set_defaults(handler=judge_command)
+
+    command = commands.add_parser("drop", help="remove a row that does not build or is gone")
+    command.add_argument("id")
+    command.add_argument("reason", choices=["it does not build", "its line is gone"])
+    command.set_defaults(handler=drop_command)
 
     args = parser.parse_args()
-    if args.command == "draw":
-        return draw(args)
-    if args.command == "run":
-        return run(args)
-    if args.command == "drop":
-        return drop_command(args)
-    return apply_command(args)
+    return args.handler(args)
 
 
 if __name__ == "__main__":

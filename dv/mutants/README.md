@@ -52,26 +52,33 @@ after the highest number used so far.
 
 ## Running
 
-Run every row with its unit test, and the unit tests unmutated:
+Run every row with its unit test:
 
 ```
 make mutants
 ```
 
-The target prints one line per row and closes with `N passed, N failed`. A row passes when it is
-killed, when it survives and its disposition column says `equivalent` and its proof holds, or when
-it survives and the column says `waived:` followed by the reason. At most two rows may be waived.
-A row fails when it survives otherwise, does not build, runs past the time-out or has lost its
-line. Rows of a unit whose unmutated test does not pass are skipped
-and counted apart, because a unit's share joins the target once its own tests pass. Set
-`MUTANTS_JOBS` to change the number of parallel rows. When `ccache` is installed, it is used for
-the C++ build of the testbenches.
+Each row is a make target of its own (`build/mutants/<id>.result`) that starts once the unmutated
+test of its unit has passed, so rows run in parallel with each other and with the rest of
+`make test`, as many at a time as `JOBS` allows. The C++ of a mutated testbench is compiled
+without optimization, except for the forwarding testbench, whose simulation is long, and through
+`ccache` when it is installed. The target prints one line per row and closes with
+`mutants: N passed, N failed`. A row passes when it is killed, when it survives and its
+disposition column says `equivalent` and its proof holds, or when it survives and the column
+says `waived:` followed by the reason. At most two rows may be waived. A row fails when it
+survives otherwise, does not build, runs past `MUTANTS_TIMEOUT` (1,800 seconds) or has lost its
+line.
 
-You can also run a few rows by name, apply one row to a copy to look at it, or take a row out of
-the table when it no longer builds or its line is gone:
+The runner finds a row by its old text. It takes the recorded line when that line still holds the
+text, otherwise the one line of the file that does, so a row survives edits that move its line. A
+row whose text is gone, or is found on more than one line away from its recorded one, is
+reported as `gone`.
+
+You can also run one row, apply one row to a copy to look at it, or take a row out of the table
+when it no longer builds or its line is gone:
 
 ```
-python3 scripts/mutants.py run M03 M17 --build build/mutants
+python3 scripts/mutants.py run M03 --build build/mutants
 python3 scripts/mutants.py apply M03 build/mutants/look
 python3 scripts/mutants.py drop M13 "its line is gone"
 python3 scripts/mutants.py draw --seed N
