@@ -575,9 +575,18 @@ select and reads those sources in the next stage. The model asserts that each lo
 newest byte of each lane it needs, and it checks one open entry per address and that memory
 equals the validated image once everything is empty. It leaves out the banks and their
 arbitration, ECC, the second context, device accesses, the port queue and reservations, memory
-latency, bursts and the wait of the drain for its B, and it holds one load per stage. It passes
-through 2,531,320 states, which took 535 seconds on a shared 8-core machine, past the 300 seconds
-that ``make model`` allows.
+latency, bursts and the wait of the drain for its B, and it holds one load per stage.
+
+To stay within the five minutes that ``make model`` allows, the model is cut down further. Every
+store writes the complement of the newest value of each byte it writes, so a load that returns a
+stale byte always differs from the expected value, and stores that rewrite the value a byte
+already holds are left out. A byte that returns to an older value after two stores is therefore
+not told apart from the newest one. The data of a drained or discarded slot, the bytes that a
+store does not write and the address of an empty slot are undefined, and the ring pointers and
+the age pointer of the in-flight table are set to 0 whenever the journal, the table and the
+pipeline are empty. Cut down this way, it passes
+through 589,868 states in 244 seconds (``make model``, 8 threads on a shared 8-core machine with
+a load average near 38). The protocol model took 41 seconds in the same run.
 
 The modelling had to decide these rules, which the RTL follows:
 

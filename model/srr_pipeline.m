@@ -16,9 +16,10 @@ type
   mask_t   : array [lane_t] of boolean;
   ifl_t    : 0 .. INFLIGHT - 1;
   kind_t   : enum { IDLE, STORE, LOAD };
-  -- request encoding for the ruleset: 0 none, 1 to 4 stores (whole word or lane 0 alone, data 0
-  -- or 1), 5 a load; a store to lane 1 alone behaves as lane 0 does, so it is left out
-  req_t    : 0 .. 5;
+  -- request encoding for the ruleset: 0 none, 1 a store of the whole word, 2 a store of lane 0
+  -- alone, 3 a load; a store to lane 1 alone behaves as lane 0 does, so it is left out. A store
+  -- writes the complement of the newest value of each of its bytes, so a stale byte always shows.
+  req_t    : 0 .. 3;
 
   tag_t : record
     written         : boolean;
@@ -337,12 +338,13 @@ begin
   ---------------------------------------------------------------- request intake
   if req != 0 & !hold_match & !vp then
     a := 0;
-    if req <= 4 then
+    if req <= 2 then
       n_match.kind := STORE; n_match.addr := a;
-      n_match.mask[0] := true; n_match.mask[1] := req <= 2;
+      n_match.mask[0] := true; n_match.mask[1] := req = 1;
       for l : lane_t do
-        n_match.data[l] := (req - 1) % 2;
-        if n_match.mask[l] then shadow[a][l] := (req - 1) % 2; endif;
+        if n_match.mask[l] then
+          n_match.data[l] := 1 - shadow[a][l]; shadow[a][l] := n_match.data[l];
+        endif;
       endfor;
     else
       n_match.kind := LOAD; n_match.addr := a;
@@ -358,7 +360,9 @@ begin
     endfor;
     tags[head].written := false; tags[head].validated := false;
     tags[head].newer_validated := false; tags[head].newer_open := false;
-    undefine tags[head].mask;
+    undefine tags[head].mask; undefine tags[head].addr;
+    -- a load that chose this slot before the drain still reads it
+    if !held(head) then undefine sram[head]; endif;
     advance(head); count := count - 1;
   endif;
 
@@ -376,7 +380,7 @@ begin
     for s : slot_t do
       if is_open(s) then
         tags[s].written := false;
-        undefine tags[s].mask;
+        undefine tags[s].mask; undefine tags[s].addr;
         undefine sram[s];
       endif;
     endfor;
@@ -391,6 +395,13 @@ begin
   endif;
 
   match_st := n_match; sel_st := n_sel; read_st := n_read; wr_st := n_wr;
+
+  -- An empty table and journal look the same whatever the pointers held, so reset them
+  if !inflight_busy() then newest := 0; endif;
+  if count = 0 & match_st.kind = IDLE & sel_st.kind = IDLE & read_st.kind = IDLE
+     & wr_st.kind = IDLE & !inflight_busy() then
+    head := 0; start := 0; tail := 0;
+  endif;
 end;
 endruleset;
 

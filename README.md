@@ -42,27 +42,29 @@ review of the plan `doc/design_review.rst`.
 ## Running it
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, and from Debian
-`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch` and `rumur`. `.ci/run` installs
-the Debian packages and runs the test command:
+`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch`, `rumur` and `ccache`. `.ci/run`
+installs the Debian packages and runs the test command:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
+
+The Makefile runs independent targets in parallel, `JOBS` at a time (the number of cores unless
+you set it or pass `-j`). Every Verilator build, every top-level run and every mutant row is a
+target of its own, so they share these job slots. When `ccache` is installed, the C++ of the
+testbenches is compiled through it, with the cache in `build/ccache` unless `CCACHE_DIR` is set.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, with and without the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, and on the full-size build with the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
+| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
 | `make perf` | Commit-rate loss at interval 256 in both modes |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
-On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
-testbenches pass, and 17 of the 21 top-level runs pass while the other four are the known
-failures listed below. All four programs match the golden state in lockstep and in split mode.
-On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
-builds.
+@@RESULTS@@
 
 Spike is not served by any package registry here. QEMU's RV32 system emulator stands in for it:
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
@@ -103,9 +105,8 @@ as KNOWN without failing.
 | Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
 | Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
 | Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
-| Coverage, formal and mutant targets | not built | The 30 mutant rows are drawn and committed in `dv/mutants/mutants.tsv`, but their runs are not finished and no mutant target is in CI yet; coverage and SymbiYosys proofs are not started |
+| Coverage target, formal in CI | not built | Coverage is not started, and `make formal` is not part of the CI command |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
-| `model/srr_pipeline.m` run time | limit | It explores about 2.5 million states; on a loaded 8-core machine it took 518 s, past the five-minute limit, and on an idle one it has not been timed |
 
 ## Repository
 
