@@ -234,8 +234,8 @@ The results in the table come from these runs.
        counterexample after 2,715,674 states: a load chose its lane sources again after a VP, and
        read memory before an older validated entry had drained. The present version keeps the
        sources chosen at select, as forwarding does. Cut down as the architecture description
-       describes under Protocol models, it passes through 589,868 states in 244 seconds on a shared 8-core machine.
-       The counterexample is the top-level run ``vp_load``.
+       describes under Protocol models, it passes through 589,868 states in 244 seconds on a
+       shared 8-core machine. The counterexample is the top-level run ``vp_load``.
    * - ``make unit-drain``
      - Pass, 26 tests. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988 beats per
        cycle in lockstep, 0.995 in split mode.
