@@ -1,9 +1,9 @@
 # Top-level testbench
 
 The testbench is `srr_tb_top`, a module-based SystemVerilog bench built with Verilator
-(`--binary --timing --assert`). One binary runs every test. You select the test, the seed and the
-programs with plusargs, and the bench prints one closing line `N passed, N failed` over the tests
-it ran.
+(`--cc --exe --main --timing --assert`, then its generated makefile). One binary runs every test.
+You select the test, the seed and the programs with plusargs, and the bench prints one closing
+line `N passed, N failed` over the tests it ran.
 
 The bench instantiates the block (`srr_top`), two behavioral RV32IM cores, an AXI4 memory model
 with a peripheral behind it, an APB4 master, the reference model and the test module. Every model
