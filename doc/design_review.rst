@@ -123,11 +123,16 @@ Findings
      - A validated, issued entry with a tag upset waits for its repair. Its B frees it, a held
        store reallocates it, and the repair writes the old address over the new entry's tag.
      - Medium
-     - An entry is not freed or discarded while its repair is pending. Not built yet: there is no
-       tag repair. A tag parity error in a validated entry is reported as corrected until the
-       entry drains, and the drain writes the address its decoder corrected.
-     - ``make unit-drain`` (``test_tag_upset``) covers the drain side. The repair will be
-       covered by the journal unit test once it is built.
+     - An entry is not freed or discarded while its repair is pending. The repair reads the
+       entry's word, decodes it with the flop fields and writes the corrected fields back. The
+       drain holds the frees of the ring until the write-back, and an entry freed at the edge
+       that shows the flip is not repaired. Assertions ``a_repair_keeps_allocation`` and
+       ``a_repair_writes_own_allocation`` check that a repair writes only to the allocation it
+       started on.
+     - ``make unit-journal``: ``repair_around_free`` (free during the repair and free at the
+       flip, each with a store waiting to reallocate the head slot of a full ring),
+       ``repair_with_waiting_load`` and ``repair_uncorrectable``. ``make unit-drain``:
+       ``test_free_hold`` and ``test_tag_upset``.
    * - R11
      - Core 1's parity error during its delayed restore restarts everything after core 0 already
        runs (51 cycles). A core holding AWVALID against a full journal does not acknowledge a
@@ -237,14 +242,16 @@ The results in the table come from these runs.
        describes under Protocol models, it passes through 589,868 states in 244 seconds on a
        shared 8-core machine. The counterexample is the top-level run ``vp_load``.
    * - ``make unit-drain``
-     - Pass, 26 tests. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988 beats per
+     - Pass, 30 tests, two of them with the journal holding frees at random. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988 beats per
        cycle in lockstep, 0.995 in split mode.
    * - ``make unit-forward``
      - Pass. Shortest lookup to answer: 2 cycles for in-flight bytes only, 5 for one read or two
        reads in different banks, 6 for two reads in one bank, 4 for memory answering in 2.
    * - ``make unit-journal``
      - Pass at depth 128, with 372 in-flight bypasses, 145 waits for a merge and 1,101 cycles
-       with a full in-flight table. Pass at depth 32.
+       with a full in-flight table. Pass at depth 32. In the tag repair cases the repair held a
+       waiting load for 3 cycles and the drain's frees for 3 cycles, and a flip in the cycle of
+       the free left no repair.
    * - ``make unit-checkpoint``, ``make unit-sequencer``, ``make unit-coreside``,
        ``make unit-hsiao``
      - Pass
@@ -253,7 +260,8 @@ The results in the table come from these runs.
        ``registers`` (the self-test result slots read 0), ``device_once`` (R8) and
        ``reset_traffic`` (requests presented after a reset enter the journal, and core 1
        receives core 0's response IDs). ``random`` fails as described in R7. The reference
-       model measured at most 23 cycles from abort to the last restart.
+       model measured at most 23 cycles from abort to the last restart. ``reset_traffic`` was
+       fixed afterwards and passes when run alone (``make dv-run TEST=reset_traffic``, seed 18).
    * - ``make perf``
      - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.08% on each core, which
        fails the target. Split mode took 3,909 watermark VPs and 2 interval VPs, with no

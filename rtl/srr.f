@@ -3,10 +3,12 @@ rtl/srr_pkg.sv
 rtl/srr_hsiao_pkg.sv
 rtl/srr_apb_counter.sv
 rtl/srr_apb_regs.sv
+rtl/srr_apb_selftest.sv
 rtl/srr_checkpoint.sv
 rtl/srr_checkpoint_file.sv
 rtl/srr_checkpoint_stream.sv
 rtl/srr_clock_gate.sv
+rtl/srr_commit_compare.sv
 rtl/srr_commit_if.sv
 rtl/srr_commit_pending_queue.sv
 rtl/srr_core_port.sv
@@ -22,12 +24,14 @@ rtl/srr_hsiao_enc.sv
 rtl/srr_journal.sv
 rtl/srr_journal_bank.sv
 rtl/srr_journal_inflight.sv
+rtl/srr_journal_repair.sv
 rtl/srr_journal_ring.sv
 rtl/srr_journal_tags.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_mem_port.sv
 rtl/srr_mem_port_skid.sv
 rtl/srr_ram_1p.sv
+rtl/srr_ready_after_reset.sv
 rtl/srr_reset_sync.sv
 rtl/srr_sequencer.sv
 rtl/srr_sequencer_context.sv

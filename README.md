@@ -25,7 +25,8 @@ point.
   AXI requests are compared, one 128-entry journal) and split (each core has its own context and a
   64-entry ring).
 - Store journal with a two-stage address match, an in-flight store table, coalescing with
-  read-merge, flash validate and discard, tag parity and a pointer cross-check.
+  read-merge, flash validate and discard, tag parity with repair of validated tags, and a
+  pointer cross-check.
 - Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
   validated entry and memory.
 - Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
@@ -62,9 +63,21 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
 | `make perf` | Commit-rate loss at interval 256 in both modes |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
+| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
-@@RESULTS@@
+`.ci/run` passed on a clean build folder with an empty `HOME` and `JOBS=8`: lint and elaboration
+clean, the seven unit testbenches passing, 18 of the 22 top-level runs passing and the other four
+reported as the known failures listed at that time, and all 30 mutant rows killed. It took 57
+minutes 29 seconds of wall time (`time .ci/run`), against the ten-minute aim of the requirements.
+The machine was shared with other builds, at a load average between 16 and 42 on its 8 cores
+during the run, and the run itself used 65 minutes of CPU time. The time has not been measured on
+an idle machine. That run predates the latest merge, which takes the `registers` and
+`reset_traffic` runs off the known-failure list.
+
+kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
+`make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
+`build/fault` made with `python3.13` (set `FAULT_PYTHON` to use another interpreter).
 
 Spike is not served by any package registry here. QEMU's RV32 system emulator stands in for it:
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
@@ -79,6 +92,7 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
@@ -89,23 +103,22 @@ The full-size design is past 40,000 cells, so a layout runs at a reduced journal
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
-The four failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
+The failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
 as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
-| `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
-| `random` | failing test | A commit-record flip can turn an instruction into a SYSTEM opcode. The block then escalates as specified, and the test still counts every escalation as a failure |
+| Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
-| `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
+| `random` | failing test | A commit-record flip can turn an instruction into a SYSTEM opcode. The block then escalates as specified, and the test still counts every escalation as a failure |
 | Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
 | A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
-| Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
 | Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
 | Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
-| Coverage target, formal in CI | not built | Coverage is not started, and `make formal` is not part of the CI command |
+| CI wall time 57 minutes against the ten-minute aim (`time .ci/run`) | missed target | Measured on the shared machine under a load average of 16 to 42; the run used 65 minutes of CPU time, and no idle-machine figure exists yet |
+| Formal in CI | not built | `make formal` is not part of the CI command |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 
