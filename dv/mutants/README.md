@@ -89,7 +89,8 @@ stand for the repository and the mutated copy.
 
 ## Results
 
-The table was drawn with seed 17988 and committed before any run. The first run, against the
+The table was drawn with seed 17988 and committed before any run. Drawing again with that seed
+from the RTL as it stood at the draw gives the same 30 rows. The first run, against the
 committed RTL and unit tests, killed 27 of the 30 rows. The three survivors changed behavior that
 the unit tests did not check, so none of them was equivalent, and each unit test got a stronger
 check that kills it:
@@ -105,7 +106,10 @@ check that kills it:
   and requires the rollback to take its shortest length.
 
 M13 later left the table because its line was rewritten, and M31 was drawn in its place with
-seed 34764. No row is waived and no equivalence proof was needed.
+seed 34764. No row is waived and no equivalence proof was needed. In the first run of the make
+target, inside the CI command `make lint elab test mutants`, every row was killed, M31 included.
+Six rows (M03, M08, M10, M12, M19 and M26) were found by their old text on lines that had moved
+since the draw.
 
 | row | unit | class | operator | line | result |
 |---|---|---|---|---|---|
@@ -138,7 +142,8 @@ seed 34764. No row is waived and no equivalence proof was needed.
 | M28 | hsiao | control | eq-ne | `rtl/srr_hsiao_dec.sv:48` | killed |
 | M29 | coreside | data | minus-plus | `rtl/srr_lockstep_axi.sv:175` | killed by the new test |
 | M30 | hsiao | data | and-or | `rtl/srr_hsiao_enc.sv:25` | killed |
-| M31 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:201` | not run yet |
+| M31 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:201` | killed |
 
-With 8 workers and `ccache`, `make mutants` takes about 6 minutes. The unmutated journal test,
-which builds the testbench at two journal depths, sets that length.
+In that CI run the rows started as soon as the unmutated test of their unit had passed and shared
+the job slots with the top-level runs, so the mutants have no wall time of their own. The six
+journal rows finished last, because every one of them compiles the large journal testbench.
