@@ -109,7 +109,8 @@ M13 later left the table because its line was rewritten, and M31 was drawn in it
 seed 34764. No row is waived and no equivalence proof was needed. In the first run of the make
 target, inside the CI command `make lint elab test mutants`, every row was killed, M31 included.
 Six rows (M03, M08, M10, M12, M19 and M26) were found by their old text on lines that had moved
-since the draw.
+since the draw. With the RTL of the merge that followed, 21 rows sit on moved lines and every row
+is still found, but the rows have not been run against that RTL.
 
 | row | unit | class | operator | line | result |
 |---|---|---|---|---|---|
