@@ -43,29 +43,39 @@ review of the plan `doc/design_review.rst`.
 ## Running it
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, and from Debian
-`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch` and `rumur`. `.ci/run` installs
-the Debian packages and runs the test command:
+`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch`, `rumur` and `ccache`. `.ci/run`
+installs the Debian packages and runs the test command:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
+
+The Makefile runs independent targets in parallel, `JOBS` at a time (the number of cores unless
+you set it or pass `-j`). Every Verilator build, every top-level run and every mutant row is a
+target of its own, so they share these job slots. When `ccache` is installed, the C++ of the
+testbenches is compiled through it, with the cache in `build/ccache` unless `CCACHE_DIR` is set.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, with and without the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, and on the full-size build with the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
 | `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
+| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
-On a clean clone `make lint elab test` passes: lint and elaboration are clean, the unit
-testbenches pass, and every top-level run passes except the known failures listed below. All four programs match the golden state in lockstep and in split mode.
-On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
-builds.
+`.ci/run` passed on a clean build folder with an empty `HOME` and `JOBS=8`: lint and elaboration
+clean, the seven unit testbenches passing, 18 of the 22 top-level runs passing and the other four
+reported as the known failures listed at that time, and all 30 mutant rows killed. It took 57
+minutes 29 seconds of wall time (`time .ci/run`), against the ten-minute aim of the requirements.
+The machine was shared with other builds, at a load average between 16 and 42 on its 8 cores
+during the run, and the run itself used 65 minutes of CPU time. The time has not been measured on
+an idle machine. That run predates the latest merge, which takes the `registers` and
+`reset_traffic` runs off the known-failure list.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -107,8 +117,8 @@ as KNOWN without failing.
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
-| `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
+| `random` | failing test | A commit-record flip can turn an instruction into a SYSTEM opcode. The block then escalates as specified, and the test still counts every escalation as a failure |
 | Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
 | A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
 | Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
@@ -116,9 +126,10 @@ as KNOWN without failing.
 | Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
-| Coverage, formal and mutant targets | not built | The 30 mutant rows are drawn and committed in `dv/mutants/mutants.tsv`, but their runs are not finished and no mutant target is in CI yet; coverage and SymbiYosys proofs are not started |
+| CI wall time 57 minutes against the ten-minute aim (`time .ci/run`) | missed target | Measured on the shared machine under a load average of 16 to 42; the run used 65 minutes of CPU time, and no idle-machine figure exists yet |
+| Formal in CI | not built | `make formal` is not part of the CI command |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
-| `model/srr_pipeline.m` run time | limit | It explores about 2.5 million states; on a loaded 8-core machine it took 518 s, past the five-minute limit, and on an idle one it has not been timed |
+| Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 
 ## Repository
 

@@ -52,26 +52,33 @@ after the highest number used so far.
 
 ## Running
 
-Run every row with its unit test, and the unit tests unmutated:
+Run every row with its unit test:
 
 ```
 make mutants
 ```
 
-The target prints one line per row and closes with `N passed, N failed`. A row passes when it is
-killed, when it survives and its disposition column says `equivalent` and its proof holds, or when
-it survives and the column says `waived:` followed by the reason. At most two rows may be waived.
-A row fails when it survives otherwise, does not build, runs past the time-out or has lost its
-line. Rows of a unit whose unmutated test does not pass are skipped
-and counted apart, because a unit's share joins the target once its own tests pass. Set
-`MUTANTS_JOBS` to change the number of parallel rows. When `ccache` is installed, it is used for
-the C++ build of the testbenches.
+Each row is a make target of its own (`build/mutants/<id>.result`) that starts once the unmutated
+test of its unit has passed, so rows run in parallel with each other and with the rest of
+`make test`, as many at a time as `JOBS` allows. The C++ of a mutated testbench is compiled
+without optimization, except for the forwarding testbench, whose simulation is long, and through
+`ccache` when it is installed. The target prints one line per row and closes with
+`mutants: N passed, N failed`. A row passes when it is killed, when it survives and its
+disposition column says `equivalent` and its proof holds, or when it survives and the column
+says `waived:` followed by the reason. At most two rows may be waived. A row fails when it
+survives otherwise, does not build, runs past `MUTANTS_TIMEOUT` (1,800 seconds) or has lost its
+line.
 
-You can also run a few rows by name, apply one row to a copy to look at it, or take a row out of
-the table when it no longer builds or its line is gone:
+The runner finds a row by its old text. It takes the recorded line when that line still holds the
+text, otherwise the one line of the file that does, so a row survives edits that move its line. A
+row whose text is gone, or is found on more than one line away from its recorded one, is
+reported as `gone`.
+
+You can also run one row, apply one row to a copy to look at it, or take a row out of the table
+when it no longer builds or its line is gone:
 
 ```
-python3 scripts/mutants.py run M03 M17 --build build/mutants
+python3 scripts/mutants.py run M03 --build build/mutants
 python3 scripts/mutants.py apply M03 build/mutants/look
 python3 scripts/mutants.py drop M13 "its line is gone"
 python3 scripts/mutants.py draw --seed N
@@ -82,7 +89,8 @@ stand for the repository and the mutated copy.
 
 ## Results
 
-The table was drawn with seed 17988 and committed before any run. The first run, against the
+The table was drawn with seed 17988 and committed before any run. Drawing again with that seed
+from the RTL as it stood at the draw gives the same 30 rows. The first run, against the
 committed RTL and unit tests, killed 27 of the 30 rows. The three survivors changed behavior that
 the unit tests did not check, so none of them was equivalent, and each unit test got a stronger
 check that kills it:
@@ -98,7 +106,11 @@ check that kills it:
   and requires the rollback to take its shortest length.
 
 M13 later left the table because its line was rewritten, and M31 was drawn in its place with
-seed 34764. No row is waived and no equivalence proof was needed.
+seed 34764. No row is waived and no equivalence proof was needed. In the first run of the make
+target, inside the CI command `make lint elab test mutants`, every row was killed, M31 included.
+Six rows (M03, M08, M10, M12, M19 and M26) were found by their old text on lines that had moved
+since the draw. With the RTL of the merge that followed, 21 rows sit on moved lines and every row
+is still found, but the rows have not been run against that RTL.
 
 | row | unit | class | operator | line | result |
 |---|---|---|---|---|---|
@@ -131,7 +143,8 @@ seed 34764. No row is waived and no equivalence proof was needed.
 | M28 | hsiao | control | eq-ne | `rtl/srr_hsiao_dec.sv:48` | killed |
 | M29 | coreside | data | minus-plus | `rtl/srr_lockstep_axi.sv:175` | killed by the new test |
 | M30 | hsiao | data | and-or | `rtl/srr_hsiao_enc.sv:25` | killed |
-| M31 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:201` | not run yet |
+| M31 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:201` | killed |
 
-With 8 workers and `ccache`, `make mutants` takes about 6 minutes. The unmutated journal test,
-which builds the testbench at two journal depths, sets that length.
+In that CI run the rows started as soon as the unmutated test of their unit had passed and shared
+the job slots with the top-level runs, so the mutants have no wall time of their own. The six
+journal rows finished last, because every one of them compiles the large journal testbench.
