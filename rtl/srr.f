@@ -11,6 +11,7 @@ rtl/srr_commit_if.sv
 rtl/srr_commit_pending_queue.sv
 rtl/srr_core_port.sv
 rtl/srr_core_port_fifo.sv
+rtl/srr_device_replay.sv
 rtl/srr_drain.sv
 rtl/srr_drain_lane.sv
 rtl/srr_forward.sv

@@ -8,7 +8,7 @@ module srr_core_port
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
-    // Only the device regions of the configuration are used here
+    // Only the mode and the device regions of the configuration are used here
     // verilator lint_off UNUSEDSIGNAL
     input  srr_config_t       cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -28,8 +28,17 @@ module srr_core_port
     input  logic              seq_port_hold_writes_i,
     input  logic              seq_port_squash_i,
     input  logic              seq_port_device_go_i,
+    input  logic              seq_port_vp_i,
+    input  srr_commit_t       commit_port_aligned_i,
+    input  logic              forward_port_device_issue_i,
+    input  srr_word_addr_t    forward_port_device_addr_i,
+    input  logic              forward_port_device_fill_i,
+    input  srr_load_rsp_t     forward_port_device_fill_rsp_i,
+    input  logic              forward_port_device_live_i,
     output logic              port_seq_queue_empty_o,
     output logic              port_seq_device_load_o,
+    output logic              port_seq_device_store_o,
+    output srr_error_t        port_seq_replay_error_o,
     output logic              port_apb_full_stall_o
 );
 
@@ -121,6 +130,14 @@ module srr_core_port
   logic                                          load_accept;
   logic                                          store_device;
   logic                                          load_device;
+  logic                                          device_store_open_q;
+
+  logic                                          head_device_load;
+  logic                                          replay_free;
+  logic                                          replay_claim;
+  logic                                          replay_answer;
+  srr_load_rsp_t                                 replay_answer_rsp;
+  logic                                          load_issue;
 
   logic                                          write_response_push;
   srr_axi_b_t                                    write_response_push_entry;
@@ -183,7 +200,8 @@ module srr_core_port
   assign write_unsupported = write_is_burst || (core_req.aw.size > AxiSizeWord);
   assign write_ok = serving && !write_response_full &&
       (squash || write_unsupported ||
-       (!queue_full && journal_port_store_space_i && !seq_port_hold_writes_i));
+       (!queue_full && journal_port_store_space_i && !seq_port_hold_writes_i &&
+        !device_store_open_q));
   assign write_accept = write_presented && write_ok;
   assign store_accept = write_accept && !write_unsupported && !squash;
 
@@ -255,7 +273,7 @@ module srr_core_port
       .flush_i(!normal),
       .push_i (queue_push),
       .data_i (queue_push_entry),
-      .pop_i  (dispatch),
+      .pop_i  (dispatch || replay_answer),
       .data_o (queue_head),
       .empty_o(queue_empty),
       .full_o (queue_full)
@@ -266,7 +284,8 @@ module srr_core_port
     if (queue_head.write) begin
       dispatch_allowed = (loads_unanswered_q == '0);
     end else if (queue_head.device) begin
-      dispatch_allowed = seq_port_device_go_i && lockstep_port_device_checked_i;
+      dispatch_allowed = seq_port_device_go_i && lockstep_port_device_checked_i && replay_free &&
+          !replay_claim;
     end else begin
       dispatch_allowed = 1'b1;
     end
@@ -304,7 +323,7 @@ module srr_core_port
       loads_unanswered_q <= '0;
     end else if (!normal) begin
       loads_unanswered_q <= '0;
-    end else if ((dispatch && !queue_head.write) != answer_push) begin
+    end else if (load_issue != answer_push) begin
       loads_unanswered_q <= answer_push ? loads_unanswered_q - 1'b1 : loads_unanswered_q + 1'b1;
     end
   end
@@ -320,8 +339,46 @@ module srr_core_port
     end
   end
 
-  // Buffer load answers from forwarding
-  assign answer_push = forward_port_load_valid_i && normal;
+  // Hold every store behind an accepted device store until the VP closes its epoch. A device
+  // store accepted in the VP cycle belongs to the next epoch, so its set wins over the clear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_store_open_q <= 1'b0;
+    end else if (store_accept && store_device) begin
+      device_store_open_q <= 1'b1;
+    end else if (!normal || seq_port_vp_i) begin
+      device_store_open_q <= 1'b0;
+    end
+  end
+
+  // Replay entry of the port's device loads
+  assign head_device_load = !queue_empty && !queue_head.write && queue_head.device;
+
+  srr_device_replay u_device_replay (
+      .clk_i                           (clk_i),
+      .rst_ni                          (rst_ni),
+      .lockstep_i                      (cfg_i.mode == MODE_LOCKSTEP),
+      .squash_i                        (squash),
+      .forward_replay_issue_i          (forward_port_device_issue_i),
+      .forward_replay_issue_word_addr_i(forward_port_device_addr_i),
+      .forward_replay_fill_i           (forward_port_device_fill_i),
+      .forward_replay_fill_rsp_i       (forward_port_device_fill_rsp_i),
+      .forward_replay_fill_forwarded_i (forward_port_device_live_i),
+      .port_replay_head_valid_i        (normal && head_device_load && !dispatch_presented_q),
+      .port_replay_head_word_addr_i    (queue_head.word_addr),
+      .port_replay_answer_allowed_i    (loads_unanswered_q == '0),
+      .commit_replay_aligned_i         (commit_port_aligned_i),
+      .seq_replay_vp_i                 (seq_port_vp_i),
+      .replay_port_free_o              (replay_free),
+      .replay_port_claim_o             (replay_claim),
+      .replay_port_answer_o            (replay_answer),
+      .replay_port_answer_rsp_o        (replay_answer_rsp),
+      .replay_seq_error_o              (port_seq_replay_error_o)
+  );
+
+  // Buffer load answers from forwarding and from the replay entry
+  assign load_issue  = (dispatch && !queue_head.write) || replay_answer;
+  assign answer_push = (forward_port_load_valid_i || replay_answer) && normal;
 
   srr_core_port_fifo #(
       .Depth(LoadsPerCore),
@@ -331,7 +388,7 @@ module srr_core_port
       .rst_ni (rst_ni),
       .flush_i(!normal),
       .push_i (answer_push),
-      .data_i (forward_port_load_rsp_i),
+      .data_i (replay_answer ? replay_answer_rsp : forward_port_load_rsp_i),
       .pop_i  (answer_pop),
       .data_o (answer_head),
       .empty_o(answer_empty),
@@ -492,7 +549,8 @@ module srr_core_port
       full_stall_q <= 1'b0;
     end else begin
       full_stall_q <= normal && write_presented && !write_unsupported && !write_response_full &&
-          !queue_full && !seq_port_hold_writes_i && !journal_port_store_space_i;
+          !queue_full && !seq_port_hold_writes_i && !device_store_open_q &&
+          !journal_port_store_space_i;
     end
   end
 
@@ -501,7 +559,8 @@ module srr_core_port
   assign port_commit_store_valid_o = store_record_valid_q && !squash;
   assign port_commit_store_o = store_record_q;
   assign port_seq_queue_empty_o = (queued_stores_q == '0);
-  assign port_seq_device_load_o = !queue_empty && !queue_head.write && queue_head.device;
+  assign port_seq_device_load_o = head_device_load && !replay_claim;
+  assign port_seq_device_store_o = device_store_open_q;
   assign port_apb_full_stall_o = full_stall_q;
 
   always_comb begin

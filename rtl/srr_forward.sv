@@ -37,6 +37,13 @@ module srr_forward
     output logic          [NumCores-1:0] forward_port_load_valid_o,
     output srr_load_rsp_t [NumCores-1:0] forward_port_load_rsp_o,
 
+    // Device reads toward the replay entries
+    output logic           [NumCores-1:0] forward_port_device_issue_o,
+    output srr_word_addr_t                forward_port_device_addr_o,
+    output logic           [NumCores-1:0] forward_port_device_fill_o,
+    output srr_load_rsp_t                 forward_port_device_fill_rsp_o,
+    output logic                          forward_port_device_fill_live_o,
+
     // Sequencer
     input  logic       [NumContexts-1:0] seq_forward_squash_i,
     output logic       [NumContexts-1:0] forward_seq_decode_busy_o,
@@ -343,8 +350,14 @@ module srr_forward
       .response_valid_o      (response_valid),
       .response_load_o       (response_load),
       .response_data_o       (response_data),
-      .response_resp_o       (response_resp)
+      .response_resp_o       (response_resp),
+      .device_issue_o        (forward_port_device_issue_o),
+      .device_addr_o         (forward_port_device_addr_o),
+      .device_fill_o         (forward_port_device_fill_o),
+      .device_fill_live_o    (forward_port_device_fill_live_o)
   );
+
+  assign forward_port_device_fill_rsp_o = '{data: response_data, resp: response_resp};
 
   // Collect the events of each load
   for (genvar load = 0; load < NumLoads; load++) begin : g_event

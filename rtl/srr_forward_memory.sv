@@ -41,7 +41,13 @@ module srr_forward_memory
     output logic                      response_valid_o,
     output logic      [LoadWidth-1:0] response_load_o,
     output srr_word_t                 response_data_o,
-    output logic      [          1:0] response_resp_o
+    output logic      [          1:0] response_resp_o,
+
+    // Device reads toward the replay entries, a response whether or not its load was squashed
+    output logic           [NumCores-1:0] device_issue_o,
+    output srr_word_addr_t                device_addr_o,
+    output logic           [NumCores-1:0] device_fill_o,
+    output logic                          device_fill_live_o
 );
 
   logic                                                              ar_valid_q;
@@ -62,6 +68,7 @@ module srr_forward_memory
   logic           [ NumCores-1:0]                                    queue_pop;
   logic           [ NumCores-1:0][ReadQueueDepth-1:0][LoadWidth-1:0] queue_load_q;
   logic           [ NumCores-1:0][ReadQueueDepth-1:0]                queue_dropped_q;
+  logic           [ NumCores-1:0][ReadQueueDepth-1:0]                queue_device_q;
   logic           [ NumCores-1:0][    QueueWidth-1:0]                queue_head_q;
   logic           [ NumCores-1:0][    QueueWidth-1:0]                queue_tail_q;
   logic           [ NumCores-1:0][      QueueWidth:0]                queue_count_q;
@@ -71,6 +78,7 @@ module srr_forward_memory
   logic           [CoreWidth-1:0]                                    r_core;
   logic           [LoadWidth-1:0]                                    r_load;
   logic                                                              r_dropped;
+  logic                                                              r_device;
 
   // Round robin over the load table, starting at the pointer
   function automatic logic [LoadWidth-1:0] round_robin(logic [NumLoads-1:0] request,
@@ -161,6 +169,7 @@ module srr_forward_memory
   assign r_core = CoreWidth'(mem_forward_r_i.id - MemReadIdBase);
   assign r_load = queue_load_q[r_core][queue_head_q[r_core]];
   assign r_dropped = queue_dropped_q[r_core][queue_head_q[r_core]];
+  assign r_device = queue_device_q[r_core][queue_head_q[r_core]];
 
   // Responses come back in order per core, so one queue per read ID
   // tells which load a response belongs to.
@@ -186,6 +195,18 @@ module srr_forward_memory
         queue_dropped_q[core][queue_tail_q[core]] <= 1'b0;
       end
     end
+
+    // Mark device reads, whose responses always reach the replay entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        queue_device_q[core] <= '0;
+      end else if (queue_push[core]) begin
+        queue_device_q[core][queue_tail_q[core]] <= ar_device;
+      end
+    end
+
+    assign device_issue_o[core] = queue_push[core] & ar_device;
+    assign device_fill_o[core]  = queue_pop[core] & r_device;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -214,9 +235,12 @@ module srr_forward_memory
   end
 
   assign response_valid_o = r_fire & ~r_dropped & ~core_squash_i[r_core];
-  assign response_load_o  = r_load;
-  assign response_data_o  = mem_forward_r_i.data;
-  assign response_resp_o  = mem_forward_r_i.resp;
+  assign response_load_o = r_load;
+  assign response_data_o = mem_forward_r_i.data;
+  assign response_resp_o = mem_forward_r_i.resp;
+
+  assign device_addr_o = ar_word_addr;
+  assign device_fill_live_o = response_valid_o;
 
   // Sink fields the read path does not use
   logic unused_response;

@@ -11,6 +11,8 @@ module srr_sequencer
     input  logic            [NumContexts-1:0] commit_seq_pending_empty_i,
     input  logic            [   NumCores-1:0] port_seq_queue_empty_i,
     input  logic            [   NumCores-1:0] port_seq_device_load_i,
+    input  logic            [   NumCores-1:0] port_seq_device_store_i,
+    input  srr_error_t      [   NumCores-1:0] port_seq_replay_error_i,
     input  logic            [NumContexts-1:0] journal_seq_insert_idle_i,
     input  logic            [NumContexts-1:0] journal_seq_decode_busy_i,
     input  logic            [NumContexts-1:0] journal_seq_watermark_i,
@@ -51,8 +53,11 @@ module srr_sequencer
 );
 
   // Error sources per context: commit, lockstep, then journal, forwarding, drain and checkpoint
-  // of both context indices, so that lockstep takes reports raised on index 1 as well
+  // of both context indices, so that lockstep takes reports raised on index 1 as well, then the
+  // replay entries of both core ports
   localparam int unsigned NumSources = 11;
+  localparam int unsigned ReplaySource = NumSources;
+  localparam int unsigned NumReports = ReplaySource + NumCores;
   localparam logic [1:0] ClassNone = 2'd0;
   localparam logic [1:0] ClassRollback = 2'd2;
   localparam logic [1:0] ClassEscalate = 2'd3;
@@ -70,10 +75,11 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 context_queue_ready;
   logic             [  NumContexts-1:0]                 context_cores_halted;
   logic             [  NumContexts-1:0]                 context_device_load;
+  logic             [  NumContexts-1:0]                 context_device_store;
   logic             [  NumContexts-1:0]                 context_decode_busy;
   logic             [  NumContexts-1:0]                 context_system_aligned;
   logic             [  NumContexts-1:0]                 context_system_pending;
-  srr_error_t       [  NumContexts-1:0][NumSources-1:0] context_reports;
+  srr_error_t       [  NumContexts-1:0][NumReports-1:0] context_reports;
   logic             [StaggerCycles-1:0]                 system_line_q;
 
   // Error merge results
@@ -145,11 +151,13 @@ module srr_sequencer
       context_queue_ready[ctx] = 1'b1;
       context_cores_halted[ctx] = 1'b1;
       context_device_load[ctx] = 1'b0;
+      context_device_store[ctx] = 1'b0;
       for (int unsigned core = 0; core < NumCores; core++) begin
         if (lockstep ? ctx == 0 : ctx == core) begin
           context_queue_ready[ctx] &= port_seq_queue_empty_i[core] || port_seq_device_load_i[core];
           context_cores_halted[ctx] &= core_halted_i[core];
           context_device_load[ctx] |= port_seq_device_load_i[core];
+          context_device_store[ctx] |= port_seq_device_store_i[core];
         end
       end
       context_decode_busy[ctx] = journal_seq_decode_busy_i[ctx] || forward_seq_decode_busy_i[ctx];
@@ -195,6 +203,11 @@ module srr_sequencer
           context_reports[ctx][5+4*index] = checkpoint_seq_error_i[index];
         end
       end
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (lockstep ? ctx == 0 : ctx == core) begin
+          context_reports[ctx][ReplaySource+core] = port_seq_replay_error_i[core];
+        end
+      end
       if (!active[ctx]) begin
         context_reports[ctx][0] = '0;
       end
@@ -203,7 +216,7 @@ module srr_sequencer
 
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_context
     srr_sequencer_error_merge #(
-        .NumSources(NumSources)
+        .NumSources(NumReports)
     ) u_error_merge (
         .reports_i       (context_reports[ctx]),
         .any_o           (error_any[ctx]),
@@ -233,6 +246,7 @@ module srr_sequencer
         .pending_empty_i          (commit_seq_pending_empty_i[ctx]),
         .watermark_i              (journal_seq_watermark_i[ctx]),
         .device_load_i            (context_device_load[ctx]),
+        .device_store_i           (context_device_store[ctx]),
         .journal_empty_i          (journal_seq_empty_i[ctx]),
         .drain_idle_i             (drain_seq_idle_i[ctx]),
         .cores_halted_i           (context_cores_halted[ctx]),

@@ -18,6 +18,7 @@ module srr_sequencer_context
     input  logic                                 pending_empty_i,
     input  logic                                 watermark_i,
     input  logic                                 device_load_i,
+    input  logic                                 device_store_i,
     input  logic                                 journal_empty_i,
     input  logic                                 drain_idle_i,
     input  logic                                 cores_halted_i,
@@ -132,7 +133,7 @@ module srr_sequencer_context
   assign interval_hit = count_next >= CountWidth'(cfg_interval_i);
 
   // Triggers
-  assign device_trigger = device_load_i && !device_done_q;
+  assign device_trigger = (device_load_i && !device_done_q) || device_store_i;
   assign quiet = state_q == S_HALTING && quiet_count_q == QuietWidth'(QuietCycles);
   assign drain_trigger = quiet && drain_pending_q;
   assign system_trigger = system_epoch_q || trap_now || (quiet && !drain_pending_q);

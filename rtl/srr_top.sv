@@ -50,6 +50,9 @@ module srr_top
   srr_store_record_t [      NumCores-1:0]      port_commit_store;
   logic              [      NumCores-1:0]      port_seq_queue_empty;
   logic              [      NumCores-1:0]      port_seq_device_load;
+  logic              [      NumCores-1:0]      port_seq_device_store;
+  srr_error_t        [      NumCores-1:0]      port_seq_replay_error;
+  srr_commit_t       [      NumCores-1:0]      commit_port_aligned;
   logic              [      NumCores-1:0]      port_apb_full_stall;
   logic              [      NumCores-1:0]      lockstep_port_device_checked;
 
@@ -98,6 +101,11 @@ module srr_top
   logic                                        forward_mem_r_ready;
   logic              [   NumContexts-1:0]      forward_seq_decode_busy;
   srr_error_t        [   NumContexts-1:0]      forward_seq_error;
+  logic              [      NumCores-1:0]      forward_port_device_issue;
+  srr_word_addr_t                              forward_port_device_addr;
+  logic              [      NumCores-1:0]      forward_port_device_fill;
+  srr_load_rsp_t                               forward_port_device_fill_rsp;
+  logic                                        forward_port_device_fill_live;
 
   // Drain and memory writes
   logic                                        drain_mem_aw_valid;
@@ -166,8 +174,11 @@ module srr_top
       .lockstep_seq_error_o          (lockstep_seq_error)
   );
 
-  // Core ports
+  // Core ports, each watching the aligned stream of its context for device loads
   for (genvar core = 0; core < NumCores; core++) begin : g_port
+    assign commit_port_aligned[core] = (cfg.mode == MODE_LOCKSTEP) ? commit_aligned[0] :
+        commit_aligned[core];
+
     srr_core_port u_core_port (
         .clk_i                         (clk_i),
         .rst_ni                        (rst_n),
@@ -188,8 +199,17 @@ module srr_top
         .seq_port_hold_writes_i        (seq_port_hold_writes[core]),
         .seq_port_squash_i             (seq_port_squash[core]),
         .seq_port_device_go_i          (seq_port_device_go[core]),
+        .seq_port_vp_i                 (seq_checkpoint_vp[core]),
+        .commit_port_aligned_i         (commit_port_aligned[core]),
+        .forward_port_device_issue_i   (forward_port_device_issue[core]),
+        .forward_port_device_addr_i    (forward_port_device_addr),
+        .forward_port_device_fill_i    (forward_port_device_fill[core]),
+        .forward_port_device_fill_rsp_i(forward_port_device_fill_rsp),
+        .forward_port_device_live_i    (forward_port_device_fill_live),
         .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
         .port_seq_device_load_o        (port_seq_device_load[core]),
+        .port_seq_device_store_o       (port_seq_device_store[core]),
+        .port_seq_replay_error_o       (port_seq_replay_error[core]),
         .port_apb_full_stall_o         (port_apb_full_stall[core])
     );
   end
@@ -278,6 +298,11 @@ module srr_top
       .forward_mem_r_ready_o            (forward_mem_r_ready),
       .forward_port_load_valid_o        (forward_port_load_valid),
       .forward_port_load_rsp_o          (forward_port_load_rsp),
+      .forward_port_device_issue_o      (forward_port_device_issue),
+      .forward_port_device_addr_o       (forward_port_device_addr),
+      .forward_port_device_fill_o       (forward_port_device_fill),
+      .forward_port_device_fill_rsp_o   (forward_port_device_fill_rsp),
+      .forward_port_device_fill_live_o  (forward_port_device_fill_live),
       .seq_forward_squash_i             (seq_forward_squash),
       .forward_seq_decode_busy_o        (forward_seq_decode_busy),
       .forward_seq_error_o              (forward_seq_error)
@@ -361,6 +386,8 @@ module srr_top
       .commit_seq_pending_empty_i   (commit_seq_pending_empty),
       .port_seq_queue_empty_i       (port_seq_queue_empty),
       .port_seq_device_load_i       (port_seq_device_load),
+      .port_seq_device_store_i      (port_seq_device_store),
+      .port_seq_replay_error_i      (port_seq_replay_error),
       .journal_seq_insert_idle_i    (journal_seq_insert_idle),
       .journal_seq_decode_busy_i    (journal_seq_decode_busy),
       .journal_seq_watermark_i      (journal_seq_watermark),

@@ -3,6 +3,7 @@ rtl/sva/srr_apb_regs_checker.sv
 rtl/sva/srr_checkpoint_checker.sv
 rtl/sva/srr_commit_if_checker.sv
 rtl/sva/srr_core_port_checker.sv
+rtl/sva/srr_device_replay_checker.sv
 rtl/sva/srr_drain_checker.sv
 rtl/sva/srr_forward_checker.sv
 rtl/sva/srr_journal_checker.sv
@@ -13,6 +14,7 @@ rtl/sva/srr_apb_regs_bind.sv
 rtl/sva/srr_checkpoint_bind.sv
 rtl/sva/srr_commit_if_bind.sv
 rtl/sva/srr_core_port_bind.sv
+rtl/sva/srr_device_replay_bind.sv
 rtl/sva/srr_drain_bind.sv
 rtl/sva/srr_forward_bind.sv
 rtl/sva/srr_journal_bind.sv
