@@ -30,10 +30,12 @@ module srr_sequencer_tb;
   localparam logic [11:0] RegCommit1 = 12'h204;
   localparam logic [11:0] RegVpInterval = 12'h210;
   localparam logic [11:0] RegVpWatermark = 12'h214;
+  localparam logic [11:0] RegVpDevice = 12'h218;
   localparam logic [11:0] RegVpSystem = 12'h21C;
   localparam logic [11:0] RegVpDrain = 12'h220;
   localparam logic [11:0] RegVpForce = 12'h224;
   localparam logic [11:0] RegRbParity = 12'h24C;
+  localparam logic [11:0] RegRbReplay = 12'h274;
   localparam logic [11:0] RegCorrected = 12'h280;
   localparam logic [11:0] RegPeakOccupancy = 12'h294;
 
@@ -54,6 +56,8 @@ module srr_sequencer_tb;
   logic            [   NumContexts-1:0] pending_empty;
   logic            [      NumCores-1:0] queue_empty;
   logic            [      NumCores-1:0] device_load;
+  logic            [      NumCores-1:0] device_store;
+  srr_error_t      [      NumCores-1:0] replay_error;
   logic            [   NumContexts-1:0] insert_idle;
   logic            [   NumContexts-1:0] journal_decode_busy;
   logic            [   NumContexts-1:0] watermark;
@@ -133,6 +137,8 @@ module srr_sequencer_tb;
       .commit_seq_pending_empty_i   (pending_empty),
       .port_seq_queue_empty_i       (queue_empty),
       .port_seq_device_load_i       (device_load),
+      .port_seq_device_store_i      (device_store),
+      .port_seq_replay_error_i      (replay_error),
       .journal_seq_insert_idle_i    (insert_idle),
       .journal_seq_decode_busy_i    (journal_decode_busy),
       .journal_seq_watermark_i      (watermark),
@@ -305,6 +311,13 @@ module srr_sequencer_tb;
   end
 
 
+  // Drop a port's device-store flag with its VP, as the core port does
+  always @(posedge clk) begin
+    for (int core = 0; core < NumCores; core++) begin
+      if (checkpoint_vp[core]) device_store[core] <= 1'b0;
+    end
+  end
+
   // Checks
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -419,6 +432,8 @@ module srr_sequencer_tb;
     pending_empty = '1;
     queue_empty = '1;
     device_load = '0;
+    device_store = '0;
+    replay_error = '0;
     insert_idle = '1;
     journal_decode_busy = '0;
     watermark = '0;
@@ -942,6 +957,64 @@ module srr_sequencer_tb;
     expect_read(RegPeakOccupancy, 32'd77, "peak occupancy");
   endtask
 
+  // Device store and load triggers, device-load release and the replay mismatch
+  task automatic test_device();
+    logic [31:0] data;
+    int waited;
+    $display("test: device triggers");
+    reset_block();
+    start_cores(1'b1);
+
+    // An open device entry asks for a VP, and the port drops the flag with the VP
+    @(negedge clk);
+    device_store[1] = 1'b1;
+    wait_cycles(4);
+    check(!device_store[1], "device store flag dropped with the VP");
+    check(vp_total[1] == 1 && vp_total[0] == 0, "one VP, of context 1 only");
+
+    // A device load is released only after a VP and with the context's journal empty
+    @(negedge clk);
+    journal_empty[1] = 1'b0;
+    device_load[1] = 1'b1;
+    wait_cycles(6);
+    check(vp_total[1] == 2, "device load VP");
+    check(!device_go[1], "no release while the journal holds entries");
+    journal_empty[1] = 1'b1;
+    waited = 0;
+    while (!device_go[1] && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(device_go[1] && !device_go[0], $sformatf("release after %0d cycles", waited));
+    device_load[1] = 1'b0;
+    wait_cycles(3);
+    check(!device_go[1] && vp_total[1] == 2, "release ends with the load, no further VP");
+    read_register(RegVpDevice, data);
+    check(data == 2, $sformatf("device VPs counted %0d, expected 2", data));
+
+    // A replay mismatch rolls back its own context, with cause 13
+    @(negedge clk);
+    replay_error[1] = '{
+        valid: 1'b1,
+        cause: ERR_DEVICE_REPLAY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h4000_0008,
+        syndrome: '0
+    };
+    @(negedge clk);
+    replay_error[1] = '0;
+    wait_cycles(1);
+    check(core_abort == 2'b10 && ctx_state[0] == CTX_RUNNING, "only core 1 aborted");
+    wait_state(1, CTX_RUNNING, 60, "context 1 recovers");
+    read_register(RegRbReplay, data);
+    check(data == 1, $sformatf("replay rollbacks counted %0d, expected 1", data));
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_DEVICE_REPLAY && data[4] && !data[5], $sformatf(
+          "log 0x%08h", data));
+    expect_read(RegErrAddr, 32'h4000_0008, "logged device address");
+  endtask
+
   string test_name;
 
   initial begin
@@ -964,6 +1037,7 @@ module srr_sequencer_tb;
     if (test_name == "all" || test_name == "drain") test_drain();
     if (test_name == "all" || test_name == "split") test_split();
     if (test_name == "all" || test_name == "corrected") test_corrected();
+    if (test_name == "all" || test_name == "device") test_device();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
     $finish;
