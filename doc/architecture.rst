@@ -63,10 +63,11 @@ Units
        cycles late, compares core 1's requests with core 0's delayed requests, pushes core 1's
        store handshakes to its pending-store queue and confirms device reads.
    * - Core ports
-     - ``srr_core_port.sv``, ``srr_core_port_fifo.sv``
+     - ``srr_core_port.sv``, ``srr_core_port_fifo.sv``, ``srr_device_replay.sv``
      - AXI4 slave per core. One request per cycle into a 4-entry in-order queue, B at acceptance,
        bursts and transfers wider than 32 bits answered SLVERR, store reservations, load answers
-       in order, and answers with no side effect while squashed.
+       in order, and answers with no side effect while squashed. The store hold behind an open
+       device store and the device replay entry of the port's context.
    * - Commit interface
      - ``srr_commit_if.sv``, ``srr_commit_pending_queue.sv``
      - Registers the commit records, delays core 0's by the 2-cycle stagger in lockstep, compares
@@ -313,6 +314,11 @@ reads memory once they have drained. Device loads take all lanes from memory wit
 their reads are issued only when the sequencer releases them at the port. Forwarding reports a
 decode as busy for the sequencer from the read request of an open entry until its decode.
 
+``srr_forward_memory`` marks each device read in its per-core response queue. When it loads a
+device read into its AR register it reports the issue and the word address to the core's replay
+entry, and it hands the response of that read to the entry as well, whether or not the load was
+squashed in the meantime. The load table still drops the response of a squashed load.
+
 Drain engine
 ------------
 
@@ -397,7 +403,8 @@ The triggers are:
 
 * the interval count reaching INTERVAL, counting this cycle's commit,
 * the ring at or above the watermark with an open epoch,
-* a device load at the head of a port queue,
+* a device load at the head of a port queue that its replay entry does not answer,
+* an accepted device store whose epoch is still open,
 * a trap or SYSTEM commit, or one seen earlier in the open epoch,
 * a drain request, once the cores have been halted for 4 cycles,
 * COMMAND.FORCE_VP.
@@ -461,6 +468,46 @@ An uncorrectable error in validated data, a journal state error, a rollback with
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
 cores are aborted and halted, the drain issues no further AW and ``reset_request_o`` rises. The
 drain also stops by itself in the cycle in which it decodes a double error.
+
+Device accesses
+~~~~~~~~~~~~~~~
+
+A core port sets its device-store flag when it accepts a device store, and holds every later
+store at AWREADY while the flag is set. The flag is the device-store trigger of the context. It
+is cleared by the VP of the context (the VP closes the epoch that holds the store) and by a
+squash, which discards it. A device store accepted in the VP cycle belongs to the next epoch, so
+its set wins over the clear.
+
+A device load at the head of a port queue first meets the replay entry (``srr_device_replay``)
+of the port. The entry holds one word address, the fill (data and response) and three marks:
+filled, consumed and committed.
+
+.. list-table:: Device load at the head of the port queue
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Entry
+     - Action
+   * - Free
+     - Device trigger. After the VP, with the context's journal empty, the drain idle and, in
+       lockstep, core 1's request confirmed, the load goes to the journal and on to memory.
+       Forwarding allocates the entry when it issues the read.
+   * - Held, not consumed, same word address
+     - No trigger. The load waits for the fill and for every earlier load of the port to be
+       answered, then takes its answer from the entry and leaves the queue. The entry is marked
+       consumed.
+   * - Held, not consumed, other word address
+     - Error report DEVICE_REPLAY, once until the next squash. The load is not sent.
+   * - Held and consumed
+     - Device trigger. The load waits until the entry is released.
+
+The first answer of the read also consumes the entry when the response reaches a live load.
+Every squash of the port clears consumed and committed, because the rollback returns to a VP ahead
+of the load. The entry watches the aligned stream of its context for the load's commit. The core
+retires the load no earlier than the cycle of its R handshake, while records of older
+instructions can still be in the stagger line, so the watch starts 1 cycle after the answer in
+split mode and 3 cycles after it in lockstep, and takes the first load record after that. A VP
+that includes this record, the record of the VP cycle included, releases the entry.
 
 Drain handshake
 ~~~~~~~~~~~~~~~
@@ -545,6 +592,9 @@ Where the rules sit
    * - VP triggers and conditions, deferral hold, trap window, retry limit, rollback,
        escalation, device-load release, drain handshake
      - ``srr_sequencer_context.sv``, ``srr_sequencer.sv``, ``srr_sequencer_error_merge.sv``
+   * - Store hold behind an open device store, device replay entry
+     - ``srr_core_port.sv``, ``srr_device_replay.sv``, ``srr_forward_memory.sv``, assertions in
+       ``srr_device_replay_checker.sv``
    * - Registers, error log, counters, interrupt
      - ``srr_apb_regs.sv``, ``srr_apb_counter.sv``
 
@@ -598,10 +648,9 @@ Differences from the specification
 These points of the RTL differ from the interface specification or from the plan. The design
 review names the tests and runs that show them.
 
-* There is no device replay entry. A rollback drops the response of an issued device read like
-  any other read, and the re-executed load reads the device again.
-* An accepted device store is not a VP trigger, and later stores are not held behind an open
-  device entry. A second device store to a word in one epoch allocates a second open entry.
+* The replay entry recognizes the device load's commit as the first load record of its context
+  on the aligned stream after the answer. This relies on an in-order core that retires every
+  older instruction before it presents the load's AR, as the behavioral core model does.
 * There is no tag repair. A tag parity error in a validated entry is reported as corrected in
   each cycle until the entry drains, which blocks the VPs of the context, and the drain writes
   the address corrected by its decoder. A load of that word does not match the flipped tag.

@@ -431,9 +431,9 @@ A VP is asked for when one of the following triggers is pending for the context:
      - The ring holds at least WATERMARK entries (WATERMARK/2 per ring in split mode) and the
        open epoch is not empty
    * - Device load
-     - A device load waits at the context's port
+     - A device load waits at the context's port and is not answered from a replay entry
    * - Device store
-     - A device store of the context has been accepted (counted in CNT_VP_DEVICE)
+     - A device store of the context has been accepted and its epoch is still open
    * - Trap or SYSTEM
      - An aligned commit has ``trap`` set or is a SYSTEM instruction
    * - Drain
@@ -577,9 +577,10 @@ Device stores
 A device store is accepted into the journal like any store, is never coalesced or forwarded, and
 drains once after its epoch has been validated, as a single beat with no other write outstanding.
 An accepted device store is a VP trigger. While a context has an open device entry, every later
-store of the context is held at AWREADY until the VP. A later normal store to a word therefore
-can never be coalesced ahead of the earlier device write, and a second device store to the same
-address never needs a second open entry.
+store of the context, to any address, is held at AWREADY. The hold ends in the cycle after the VP
+that closes the epoch, or when a rollback discards the entry. A later normal store to a word
+therefore can never be coalesced ahead of the earlier device write, and a second device store to
+the same address never needs a second open entry. Loads are not held.
 
 A device store discarded by a rollback never reaches the device. Its re-execution is stored
 again.
@@ -593,18 +594,26 @@ entry left in the journal. Because an entry leaves the journal only with the B r
 write, none of the context's writes is outstanding then. In lockstep it also waits until core 1's
 matching request has compared equal. Only then is the read issued on the memory port.
 
-A replay entry of the context, holding the load's address, is allocated when the read is issued.
-The response fills it and is returned to the core. A rollback never drops that response.
+A replay entry of the context, holding the load's word address, is allocated when the read is
+issued. The response fills it and is returned to the core. A rollback never drops that response.
+A rollback that comes before the read is issued leaves no entry, and the re-executed load goes to
+the device as above.
 
 * If a rollback occurs before the load has been validated, the re-executed load matches the
   replay entry, waits for the fill if the device has not answered yet, and is answered from the
-  entry with no device access.
+  entry with no device access. It raises no trigger, and its answer carries the data and RRESP
+  of the fill. It is answered after every earlier load of the port.
 * A replay entry that has answered a load is marked consumed, and a rollback clears that mark. A
   consumed entry answers nothing. A new device load of the context waits for the VP that releases
   the entry and then goes to the device as above.
 * The entry is released at the first VP taken after the load's commit is on the aligned stream.
-* A re-executed device load whose address does not match an unconsumed replay entry is an error
-  (cause DEVICE_REPLAY). It rolls back like any error in open state.
+* A re-executed device load whose word address does not match an unconsumed replay entry is an
+  error (cause DEVICE_REPLAY), reported once. The load is neither answered nor sent, and the
+  error rolls back like any error in open state.
+
+The load's commit is the first commit record of a load that the context's aligned stream
+carries after the answer has left the block. The block relies on the core to retire every
+instruction ahead of a load before it presents the load's AR.
 
 Drain handshake and mode change
 -------------------------------
@@ -872,6 +881,13 @@ Requests that meet
    * - A device read outstanding at a rollback
      - The response fills the replay entry. The re-executed load is answered from it, and the
        device is read once.
+   * - A VP between the issue of a device read and the load's commit
+     - The replay entry is kept. A later rollback still answers the re-executed load from it.
+   * - A rollback after a device load's commit, before the next VP
+     - The re-executed load is answered from the replay entry, and the device is read once.
+   * - A device load while the replay entry has answered and waits for its VP
+     - The load raises the device trigger and goes to the device after the VP that releases the
+       entry.
    * - A load or store accepted before a rollback and not yet answered
      - Answered before the restart with no meaning, and discarded by the core.
    * - A full journal while memory stalls
@@ -965,7 +981,7 @@ Offset Name                 Access Reset        Description
 0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
 0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
 0x214  CNT_VP_WATERMARK     CNT    0x0000_0000  VPs by the watermark trigger
-0x218  CNT_VP_DEVICE        CNT    0x0000_0000  VPs by a device load
+0x218  CNT_VP_DEVICE        CNT    0x0000_0000  VPs by a device load or store
 0x21C  CNT_VP_SYSTEM        CNT    0x0000_0000  VPs by a trap or SYSTEM commit
 0x220  CNT_VP_DRAIN         CNT    0x0000_0000  VPs by the drain handshake
 0x224  CNT_VP_FORCE         CNT    0x0000_0000  VPs forced by COMMAND.FORCE_VP
@@ -1132,8 +1148,8 @@ Bits   Field          Description
 ====== ============== ==========================================================================
 
 **ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
-journal and drain errors, the store address for a pending-store mismatch, and 0 where no address
-applies.
+journal and drain errors and for a replay mismatch (the word of the re-executed load), the store
+address for a pending-store mismatch, and 0 where no address applies.
 
 **ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
 depend on the log being valid.

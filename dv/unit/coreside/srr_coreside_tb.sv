@@ -53,6 +53,10 @@ module srr_coreside_tb;
   srr_load_rsp_t     [     NumCores-1:0]       forward_port_load_rsp;
   logic              [     NumCores-1:0]       port_seq_queue_empty;
   logic              [     NumCores-1:0]       port_seq_device_load;
+  logic              [     NumCores-1:0]       port_seq_device_store;
+  srr_error_t        [     NumCores-1:0]       port_seq_replay_error;
+  logic              [     NumCores-1:0]       seq_port_vp;
+  logic              [     NumCores-1:0]       vp_draw;
   logic              [     NumCores-1:0]       port_apb_full_stall;
   logic              [     NumCores-1:0]       seq_port_hold_writes;
   logic              [     NumCores-1:0]       seq_port_squash;
@@ -229,8 +233,17 @@ module srr_coreside_tb;
         .seq_port_hold_writes_i        (seq_port_hold_writes[core]),
         .seq_port_squash_i             (seq_port_squash[core]),
         .seq_port_device_go_i          (seq_port_device_go[core]),
+        .seq_port_vp_i                 (seq_port_vp[core]),
+        .commit_port_aligned_i         (commit_aligned[lockstep?0 : core]),
+        .forward_port_device_issue_i   (1'b0),
+        .forward_port_device_addr_i    ('0),
+        .forward_port_device_fill_i    (1'b0),
+        .forward_port_device_fill_rsp_i('0),
+        .forward_port_device_live_i    (1'b0),
         .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
         .port_seq_device_load_o        (port_seq_device_load[core]),
+        .port_seq_device_store_o       (port_seq_device_store[core]),
+        .port_seq_replay_error_o       (port_seq_replay_error[core]),
         .port_apb_full_stall_o         (port_apb_full_stall[core])
     );
   end
@@ -305,6 +318,8 @@ module srr_coreside_tb;
     int unsigned                    device_loads_q;
     int unsigned                    squashed_answers_q;
     int unsigned                    bursts_q;
+    logic                           device_open_q;
+    int unsigned                    device_holds_q;
 
     initial begin
       dispatched_q       = 0;
@@ -325,6 +340,11 @@ module srr_coreside_tb;
     assign seq_port_device_go[core] = device_wait_q >= 3;
     assign seq_port_hold_writes[core] = hold_left_q != 0;
 
+    // Take the VP of an open device store once its request has left the queue, now and then
+    assign vp_draw[core] = port_seq_device_store[core] && port_seq_queue_empty[core] &&
+        random_q[9:8] == 2'd0;
+    assign seq_port_vp[core] = lockstep ? vp_draw[0] : vp_draw[core];
+
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         expected_head_q                <= '0;
@@ -336,6 +356,8 @@ module srr_coreside_tb;
         forward_port_load_valid[core]  <= 1'b0;
         device_wait_q                  <= 0;
         hold_left_q                    <= 0;
+        device_open_q                  <= 1'b0;
+        device_holds_q                 <= 0;
       end else begin
         automatic logic [QueueBits-1:0] expected_head = expected_head_q;
         automatic logic [QueueBits-1:0] expected_tail = expected_tail_q;
@@ -372,6 +394,24 @@ module srr_coreside_tb;
         if (normal && write_handshake &&
             (seq_port_hold_writes[core] || !journal_port_store_space[core])) begin
           $display("tb: ERROR port %0d accepted a store without space or during a hold", core);
+          errors++;
+        end
+
+        // Every store after an accepted device store waits for the VP
+        if (normal && write_handshake && device_open_q) begin
+          $display("tb: ERROR port %0d accepted a store behind an open device store", core);
+          errors++;
+        end
+        if (normal && device_open_q && port_axi_req[core].aw_valid && !seq_port_vp[core]) begin
+          device_holds_q <= device_holds_q + 1;
+        end
+        if (normal && write_handshake && expected_device(port_axi_req[core].aw.addr)) begin
+          device_open_q <= 1'b1;
+        end else if (!normal || seq_port_vp[core]) begin
+          device_open_q <= 1'b0;
+        end
+        if (port_seq_replay_error[core].valid) begin
+          $display("tb: ERROR port %0d reported a replay mismatch with no replay entry", core);
           errors++;
         end
         if (port_journal_store_reserve[core] != (normal && write_handshake)) begin
@@ -874,6 +914,8 @@ module srr_coreside_tb;
     $display("tb: port 1 dispatched %0d, device loads %0d, bursts %0d, answers in squash %0d",
              g_model[1].dispatched_q, g_model[1].device_loads_q, g_model[1].bursts_q,
              g_model[1].squashed_answers_q);
+    $display("tb: stores held behind an open device store %0d/%0d cycles",
+             g_model[0].device_holds_q, g_model[1].device_holds_q);
     $display("tb: core 1 served by its own port in %0d cycles", own_port_cycles);
     $display("tb: parity errors flagged on time %0d, commit mismatches %0d, store checks %0d",
              parity_checked, mismatch_checked, store_checked);
@@ -885,7 +927,7 @@ module srr_coreside_tb;
         master_reads[1] < 500 || master_stores[0] < 200 || master_stores[1] < 200 ||
         system_reports[0] < 10 || system_reports[1] < 10 || system_reports_squashed[0] == 0 ||
         system_reports_squashed[1] == 0 || parity_checked != 3 ||
-        mismatch_checked == 0 || store_checked == 0) begin
+        mismatch_checked == 0 || store_checked == 0 || g_model[0].device_holds_q == 0) begin
       $display("tb: ERROR too little traffic completed");
       total_errors++;
     end
