@@ -53,17 +53,19 @@ Findings
        (``srr_drain.sv``). A device load is released only after a VP, with the context's journal
        empty and no write outstanding (``srr_sequencer_context.sv``).
      - ``make unit-drain`` (random tests with 5% device entries, checker assertion on issue
-       while a device write is outstanding) passes. In ``device_once`` the reference model checks
-       both rules and finds no error (the test fails on R8). ``model/srr_protocol.m``.
+       while a device write is outstanding) passes. ``device_once`` passes, and its reference
+       model checks both rules and finds no error. ``make unit-sequencer`` (``test_device``)
+       checks that a device load is released only after its VP and with the journal empty.
+       ``model/srr_protocol.m``.
    * - R4
      - Two writes to a UART transmit register in one epoch need two open entries for one
        address, which breaks the one-open-entry rule.
      - Medium
-     - The specification now holds all later stores behind an open device entry until the VP (see
-       S1). Not built yet: the RTL allocates a second open entry, which the assertion
-       ``a_one_open_per_word`` flags.
-     - Not covered yet. A directed top-level test with two device stores to one word in one
-       epoch will cover it.
+     - Every later store of the context is held at AWREADY behind an open device entry until the
+       VP (see S1), so a second device store goes into the next epoch (``srr_core_port.sv``).
+     - ``make unit-coreside`` passes: its port model flags any store accepted behind an open
+       device store, and the random masters hit the hold in both ports. No top-level run stores
+       to one device word twice in an epoch yet.
    * - R5
      - Two cores at one store in four ask 0.5 words per cycle in split mode. Single-beat writes
        at 8 outstanding and 20-cycle latency drain at most 8/21 = 0.38 words per cycle, a loss
@@ -103,11 +105,13 @@ Findings
        replay buffer stays empty, and the re-executed load reads the device again. A VP after the
        read is issued but before the load commits releases the buffer too early.
      - High
-     - The specification keeps the response in a replay entry allocated at issue and releases
-       it at the first VP after the load's commit. Not built yet: there is no replay entry, and a
-       rollback drops the device response like any other.
-     - ``device_once`` fails now: 48 side effects where 40 are expected, and the SEQUENCE reads
-       sum to 293 instead of 210.
+     - A replay entry per core port is allocated when forwarding issues the read, is filled by
+       the response even after a squash, answers the re-executed load, and is released at the
+       first VP after the load's commit (``srr_device_replay.sv``, ``srr_forward_memory.sv``).
+     - ``device_once`` passes with 12 rollbacks in each mode and 40 side effects.
+       ``make unit-replay`` covers a rollback before the issue, with the read outstanding past
+       the restart, after the response, after the commit, a VP between issue and commit, the
+       stagger line in lockstep, a consumed entry and a mismatching re-executed load.
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
        not, so the re-executed instruction loses the old sp. A re-executed trap clears MPIE the
@@ -172,11 +176,13 @@ Findings
      - Coalescing moves a later memory store ahead of an earlier device store: B=1, doorbell D1,
        then B=2 coalesces into the first entry, and the device sees B=2 when D1 lands.
      - High
-     - Specification: an accepted device store is a VP trigger, and later stores of the context
-       are held while it has an open device entry. Not built yet: the RTL has neither the
-       trigger nor the hold.
+     - An accepted device store is a VP trigger, and later stores of the context are held at
+       AWREADY while it has an open device entry (``srr_core_port.sv``,
+       ``srr_sequencer_context.sv``).
      - ``model/srr_protocol.m`` checks that a device write sees memory as program order had it,
-       and fails when the hold is removed. No RTL test yet.
+       and fails when the hold is removed. ``make unit-coreside`` checks the hold at the port and
+       ``make unit-sequencer`` (``test_device``) the trigger. No top-level run stores to memory
+       between two device stores yet.
    * - S2
      - A CSR instruction retired while the abort takes effect is executed twice, because commit
        records are ignored from the error on, so the SYSTEM escalation rule misses it.
@@ -246,13 +252,13 @@ The results in the table come from these runs.
      - Pass at depth 128, with 372 in-flight bypasses, 145 waits for a merge and 1,101 cycles
        with a full in-flight table. Pass at depth 32.
    * - ``make unit-checkpoint``, ``make unit-sequencer``, ``make unit-coreside``,
-       ``make unit-hsiao``
+       ``make unit-hsiao``, ``make unit-replay``
      - Pass
    * - ``make top-test``
-     - 17 of 21 runs pass. Three fail as listed in ``dv/tb/known_failures.list``:
-       ``registers`` (the self-test result slots read 0), ``device_once`` (R8) and
-       ``reset_traffic`` (requests presented after a reset enter the journal, and core 1
-       receives core 0's response IDs). ``random`` fails as described in R7. The reference
+     - 18 of 21 runs pass, ``device_once`` and ``system_escalation`` among them. Three fail as
+       listed in ``dv/tb/known_failures.list``: ``registers`` (the self-test result slots read
+       0), ``reset_traffic`` (requests presented after a reset enter the journal, and core 1
+       receives core 0's response IDs) and ``random`` (as described in R7). The reference
        model measured at most 23 cycles from abort to the last restart.
    * - ``make perf``
      - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.08% on each core, which

@@ -33,7 +33,11 @@ point.
 - Register checkpoint with a coalesced log, a one-cycle merge at each validation point, a scrubber
   and a restore streamer that sends two registers per cycle.
 - Recovery sequencer with the validation-point triggers (interval 16 to 1,024, watermark, device
-  load, trap or SYSTEM instruction, drain request, software force) and the 8-cycle deferral hold.
+  load and device store, trap or SYSTEM instruction, drain request, software force) and the
+  8-cycle deferral hold.
+- Device regions: stores held behind an open device store until its VP, and a replay entry per
+  core port that answers a re-executed device load after a rollback, so every device access
+  happens once.
 - APB4 register block with a C header (`sw/srr_regs.h`).
 
 The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
@@ -58,8 +62,8 @@ make lint elab test
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
-On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
-testbenches pass, and 17 of the 21 top-level runs pass while the other four are the known
+On a clean clone `make lint elab test` passes: lint and elaboration are clean, the eight unit
+testbenches pass, and 18 of the 21 top-level runs pass while the other three are the known
 failures listed below. All four programs match the golden state in lockstep and in split mode.
 On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
 builds.
@@ -87,7 +91,7 @@ The full-size design is past 40,000 cells, so a layout runs at a reduced journal
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
-The four failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
+The three failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
 as KNOWN without failing.
 
 | Item | Kind | Reason |
@@ -96,10 +100,9 @@ as KNOWN without failing.
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
-| `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
 | `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
-| Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
-| A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
+| Stores held behind an open device store, second device store to one word in an epoch | not covered at the top level | Built and checked by `make unit-coreside` (no store accepted behind an open device store) and `model/srr_protocol.m`; no top-level run stores to a device twice in one epoch or stores to memory between two device stores |
+| Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
 | Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
 | Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
