@@ -157,6 +157,17 @@ module srr_forward_tb
 
   assign read_grant = read_valid & grant_enable;
 
+  // Device reads toward the replay entries
+  logic           [NumCores-1:0] device_issue;
+  srr_word_addr_t                device_addr;
+  logic           [NumCores-1:0] device_fill;
+  srr_load_rsp_t                 device_fill_rsp;
+  logic                          device_fill_live;
+  int                            device_ars            [NumCores];
+  int                            device_issues         [NumCores];
+  int                            device_fills          [NumCores];
+  int                            device_fills_squashed;
+
   srr_forward #(
       .JournalDepth(Depth)
   ) dut (
@@ -183,6 +194,11 @@ module srr_forward_tb
       .forward_mem_r_ready_o            (r_ready),
       .forward_port_load_valid_o        (answer_valid),
       .forward_port_load_rsp_o          (answer),
+      .forward_port_device_issue_o      (device_issue),
+      .forward_port_device_addr_o       (device_addr),
+      .forward_port_device_fill_o       (device_fill),
+      .forward_port_device_fill_rsp_o   (device_fill_rsp),
+      .forward_port_device_fill_live_o  (device_fill_live),
       .seq_forward_squash_i             (squash),
       .forward_seq_decode_busy_o        (busy),
       .forward_seq_error_o              (error)
@@ -191,6 +207,39 @@ module srr_forward_tb
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Every device read is reported once at issue and its response once, squashed or not
+  initial begin
+    for (int core = 0; core < NumCores; core++) begin
+      device_ars[core] = 0;
+      device_issues[core] = 0;
+      device_fills[core] = 0;
+    end
+    device_fills_squashed = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (ar_valid && ar_ready && ar.cache == 4'b0000 && ar.id == MemReadIdBase + 4'(core)) begin
+          device_ars[core]++;
+        end
+        if (device_issue[core]) begin
+          device_issues[core]++;
+          if (device_addr != DeviceBase + srr_word_addr_t'(core)) begin
+            fail($sformatf("device read of core %0d reported at word 0x%08h", core, device_addr));
+          end
+        end
+        if (device_fill[core]) begin
+          device_fills[core]++;
+          device_fills_squashed += int'(!device_fill_live);
+          if (!(r_valid && r_ready) || device_fill_rsp.data != r.data) begin
+            fail($sformatf("device fill of core %0d does not carry the read response", core));
+          end
+        end
+      end
+    end
   end
 
   // Draw a pseudo-random number below a bound
@@ -1062,6 +1111,14 @@ module srr_forward_tb
              latency_min[KindTwoReadsOneBank], latency_min[KindMemory], latency_min[KindDevice]);
     $display("forward: %0d corrected and %0d uncorrectable decode errors reported",
              singles_reported, doubles_reported);
+    for (int core = 0; core < NumCores; core++) begin
+      $display("forward: core %0d device reads %0d, reported issues %0d, fills %0d", core,
+               device_ars[core], device_issues[core], device_fills[core]);
+      if (device_issues[core] != device_ars[core] || device_fills[core] != device_ars[core]) begin
+        fail($sformatf("core %0d device reads, issues and fills differ", core));
+      end
+    end
+    $display("forward: %0d device fills of squashed loads", device_fills_squashed);
     if (loads_waiting == 0 || loads_two_reads_one_bank == 0 || singles_reported == 0 ||
         doubles_reported == 0 || loads_device == 0 || squashes == 0) begin
       fail("a scenario of the test plan was never exercised");

@@ -96,7 +96,7 @@ module srr_device_replay_tb;
     lockstep = mode_lockstep;
     idle_inputs();
     answers = 0;
-    errors = 0;
+    errors  = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -148,7 +148,7 @@ module srr_device_replay_tb;
   task automatic expect_replay(input logic [31:0] data, input int limit, input string what);
     int waited;
     head_valid = 1'b1;
-    head_addr = Device;
+    head_addr  = Device;
     #1;
     waited = 0;
     while (!answer && waited < limit) begin
@@ -176,7 +176,7 @@ module srr_device_replay_tb;
     reset_block(1'b0);
     rollback();
     head_valid = 1'b1;
-    head_addr = Device;
+    head_addr  = Device;
     #1;
     check(free && !claim && !answer, "no entry, the load goes to the device");
     head_valid = 1'b0;
@@ -190,7 +190,7 @@ module srr_device_replay_tb;
     pulse_issue(Device);
     rollback();
     head_valid = 1'b1;
-    head_addr = Device;
+    head_addr  = Device;
     wait_cycles(5);
     check(claim && !answer && !free && errors == 0, "re-executed load waits for the fill");
     // The squashed load is gone, so the fill is not live
@@ -300,7 +300,7 @@ module srr_device_replay_tb;
     reset_block(1'b0);
     first_execution(32'h0000_0055);
     head_valid = 1'b1;
-    head_addr = Device;
+    head_addr  = Device;
     wait_cycles(3);
     check(!claim && !answer && !free && errors == 0, "next load waits, not answered, no error");
     pulse_commit(OpcodeLoad);
@@ -317,11 +317,12 @@ module srr_device_replay_tb;
     first_execution(32'h0000_0066);
     rollback();
     head_valid = 1'b1;
-    head_addr = Other;
+    head_addr  = Other;
     #1;
-    check(error.valid && error.cause == ERR_DEVICE_REPLAY && !error.validated &&
-          error.addr == 32'h4000_0004, $sformatf(
-          "mismatch reported, cause %0d address 0x%08h", error.cause, error.addr));
+    check(
+        error.valid && error.cause == ERR_DEVICE_REPLAY && !error.validated &&
+          error.addr == 32'h4000_0004,
+        $sformatf("mismatch reported, cause %0d address 0x%08h", error.cause, error.addr));
     check(claim && !answer && !free, "the mismatching load is neither answered nor sent");
     wait_cycles(4);
     check(errors == 1, $sformatf("%0d reports, expected 1", errors));

@@ -975,7 +975,7 @@ module srr_sequencer_tb;
     // A device load is released only after a VP and with the context's journal empty
     @(negedge clk);
     journal_empty[1] = 1'b0;
-    device_load[1] = 1'b1;
+    device_load[1]   = 1'b1;
     wait_cycles(6);
     check(vp_total[1] == 2, "device load VP");
     check(!device_go[1], "no release while the journal holds entries");
