@@ -134,6 +134,7 @@ module srr_core_port
 
   logic                                          head_device_load;
   logic                                          replay_free;
+  logic                                          replay_committed;
   logic                                          replay_claim;
   logic                                          replay_answer;
   srr_load_rsp_t                                 replay_answer_rsp;
@@ -370,6 +371,7 @@ module srr_core_port
       .commit_replay_aligned_i         (commit_port_aligned_i),
       .seq_replay_vp_i                 (seq_port_vp_i),
       .replay_port_free_o              (replay_free),
+      .replay_port_committed_o         (replay_committed),
       .replay_port_claim_o             (replay_claim),
       .replay_port_answer_o            (replay_answer),
       .replay_port_answer_rsp_o        (replay_answer_rsp),
@@ -559,7 +561,10 @@ module srr_core_port
   assign port_commit_store_valid_o = store_record_valid_q && !squash;
   assign port_commit_store_o = store_record_q;
   assign port_seq_queue_empty_o = (queued_stores_q == '0);
-  assign port_seq_device_load_o = head_device_load && !replay_claim;
+  // Raise the device trigger for a held entry only once the VP can release it, since the VP of
+  // the trigger is the only one a stalled core is sure to get
+  assign port_seq_device_load_o = head_device_load && !replay_claim &&
+      (replay_free || replay_committed);
   assign port_seq_device_store_o = device_store_open_q;
   assign port_apb_full_stall_o = full_stall_q;
 

@@ -21,6 +21,7 @@ module srr_device_replay
     // verilator lint_on UNUSEDSIGNAL
     input  logic           seq_replay_vp_i,
     output logic           replay_port_free_o,
+    output logic           replay_port_committed_o,
     output logic           replay_port_claim_o,
     output logic           replay_port_answer_o,
     output srr_load_rsp_t  replay_port_answer_rsp_o,
@@ -128,6 +129,7 @@ module srr_device_replay
 
   // Outputs
   assign replay_port_free_o       = !entry_valid_q;
+  assign replay_port_committed_o  = entry_valid_q && committed_q;
   assign replay_port_claim_o      = claim;
   assign replay_port_answer_o     = answer;
   assign replay_port_answer_rsp_o = entry_rsp_q;

@@ -23,6 +23,7 @@ module srr_device_replay_tb;
   srr_commit_t    commit;
   logic           vp;
   logic           free;
+  logic           committed;
   logic           claim;
   logic           answer;
   srr_load_rsp_t  answer_rsp;
@@ -50,6 +51,7 @@ module srr_device_replay_tb;
       .commit_replay_aligned_i         (commit),
       .seq_replay_vp_i                 (vp),
       .replay_port_free_o              (free),
+      .replay_port_committed_o         (committed),
       .replay_port_claim_o             (claim),
       .replay_port_answer_o            (answer),
       .replay_port_answer_rsp_o        (answer_rsp),
@@ -310,6 +312,26 @@ module srr_device_replay_tb;
     @(negedge clk);
   endtask
 
+  // A device load right behind the last one waits for that load's commit before it asks for a VP
+  task automatic test_back_to_back();
+    $display("test: back-to-back device loads in lockstep");
+    reset_block(1'b1);
+    first_execution(32'h0000_0077);
+    head_valid = 1'b1;
+    head_addr  = Device;
+    wait_cycles(1);
+    check(!committed && !free && !claim, "next load waits, the entry cannot be released yet");
+    pulse_vp();
+    check(!free, "a VP ahead of the load's aligned commit keeps the entry");
+    wait_cycles(2);
+    pulse_commit(OpcodeLoad);
+    check(committed && !free, "commit seen, the next VP releases the entry");
+    pulse_vp();
+    check(free && !committed, "released");
+    head_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
   // A re-executed load that does not match the entry is an error, reported once
   task automatic test_mismatch();
     $display("test: re-executed load that does not match");
@@ -342,6 +364,7 @@ module srr_device_replay_tb;
     test_vp_before_commit();
     test_stagger();
     test_consumed();
+    test_back_to_back();
     test_mismatch();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "replay unit test failed");
