@@ -499,7 +499,9 @@ filled, consumed and committed.
    * - Held, not consumed, other word address
      - Error report DEVICE_REPLAY, once until the next squash. The load is not sent.
    * - Held and consumed
-     - Device trigger. The load waits until the entry is released.
+     - The load waits until the entry is released. It raises the device trigger once the entry
+       has seen the earlier load's commit, because a VP taken ahead of that commit would not
+       release the entry and the stalled core would get no further device VP.
 
 The first answer of the read also consumes the entry when the response reaches a live load.
 Every squash of the port clears consumed and committed, because the rollback returns to a VP ahead

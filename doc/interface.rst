@@ -605,7 +605,8 @@ the device as above.
   of the fill. It is answered after every earlier load of the port.
 * A replay entry that has answered a load is marked consumed, and a rollback clears that mark. A
   consumed entry answers nothing. A new device load of the context waits for the VP that releases
-  the entry and then goes to the device as above.
+  the entry and then goes to the device as above. It raises the device trigger only once the
+  earlier load's commit is on the aligned stream.
 * The entry is released at the first VP taken after the load's commit is on the aligned stream.
 * A re-executed device load whose word address does not match an unconsumed replay entry is an
   error (cause DEVICE_REPLAY), reported once. The load is neither answered nor sent, and the
