@@ -1261,6 +1261,92 @@ module srr_tests;
     end
   endtask
 
+  // Two device stores and a memory store between them in one epoch, then back-to-back device
+  // loads, with upsets. Each doorbell must see the flag word as program order left it.
+  task automatic test_device_pairs();
+    localparam logic [31:0] FlagWord = 32'h8008_0000;
+    random_state = srr_tb_top.seed * 32'h2C1B_3C6D + 32'd11;
+    for (int mode = 0; mode < 2; mode++) begin
+      int unsigned injected;
+      bit finished;
+      logic [31:0] a0;
+      logic [31:0] rollbacks;
+      logic [31:0] seen_flag[$];
+      longint unsigned pushes_seen;
+      note($sformatf("device_pairs: %s mode", mode_name(srr_mode_e'(mode))));
+      prepare(srr_mode_e'(mode), "t_device_pairs", "t_spin", 256);
+      srr_tb_top.u_periph.clear_counters();
+      srr_tb_top.boot();
+      injected = 0;
+      finished = 1'b0;
+      pushes_seen = 0;
+      fork
+        begin
+          srr_tb_top.wait_halt();
+          finished = 1'b1;
+        end
+        begin
+          srr_tb_top.wait_cycles(300);
+          while (!finished && injected < 12) begin
+            srr_tb_top.wait_cycles(draw_range(60, 300));
+            if (!finished) begin
+              raise_parity(0);
+              injected++;
+            end
+          end
+        end
+        begin
+          // Sample the flag word in memory at every doorbell
+          while (!finished) begin
+            @(negedge srr_tb_top.clk);
+            if (srr_tb_top.u_periph.fifo_pushes != pushes_seen) begin
+              pushes_seen = srr_tb_top.u_periph.fifo_pushes;
+              seen_flag.push_back(srr_tb_top.u_mem.read_word(FlagWord));
+            end
+          end
+        end
+      join
+      srr_tb_top.quiesce();
+      a0 = srr_tb_top.u_core0.get_register(10);
+      read_rollbacks(rollbacks);
+      note($sformatf(
+           "device_pairs: %0d upsets, %0d rollbacks, %0d side effects",
+           injected,
+           rollbacks,
+           srr_tb_top.u_periph.side_effects
+           ));
+      check(a0 == 32'd210, $sformatf("device_pairs: sum of SEQUENCE reads %0d, expected 210", a0));
+      check(srr_tb_top.u_periph.fifo_pushes == 20, $sformatf(
+            "device_pairs: %0d FIFO pushes, expected 20", srr_tb_top.u_periph.fifo_pushes));
+      check(srr_tb_top.u_periph.side_effects == 40, $sformatf(
+            "device_pairs: %0d side effects, expected 40", srr_tb_top.u_periph.side_effects));
+      check(rollbacks == injected, $sformatf(
+            "device_pairs: %0d upsets gave %0d rollbacks", injected, rollbacks));
+      check(srr_tb_top.u_mem.read_word(FlagWord) == 32'd2, "device_pairs: final flag word");
+      check(seen_flag.size() == 20, $sformatf(
+            "device_pairs: flag sampled at %0d doorbells", seen_flag.size()));
+      foreach (seen_flag[index]) begin
+        check(seen_flag[index] == ((index % 2 == 0) ? 32'd1 : 32'd2), $sformatf(
+              "device_pairs: doorbell %0d saw flag %0d", index, seen_flag[index]));
+      end
+
+      // The accesses came in program order: two pushes of one value, then two reads
+      for (int index = 0; index < int'(srr_tb_top.u_periph.log_size()) && index < 40; index++) begin
+        logic write;
+        logic [11:0] offset;
+        logic [31:0] data;
+        srr_tb_top.u_periph.log_entry(index, write, offset, data);
+        if (index % 4 < 2) begin
+          check(write && offset == PeriphFifo && data == 32'(10 - index / 4), $sformatf(
+                "device_pairs: access %0d is %0d %03x %08x", index, write, offset, data));
+        end else begin
+          check(!write && offset == PeriphSequence, $sformatf(
+                "device_pairs: access %0d is %0d %03x", index, write, offset));
+        end
+      end
+    end
+  endtask
+
   // Mode changes through the drain handshake
   task automatic test_drain_switch();
     note("drain_switch: lockstep, then split, then lockstep again");
@@ -1311,6 +1397,7 @@ module srr_tests;
       "restore_error": test_restore_error();
       "system_escalation": test_system_escalation();
       "device_once": test_device_once();
+      "device_pairs": test_device_pairs();
       "drain_switch": test_drain_switch();
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase
