@@ -1286,9 +1286,11 @@ module srr_tests;
           finished = 1'b1;
         end
         begin
-          srr_tb_top.wait_cycles(300);
-          while (!finished && injected < 12) begin
-            srr_tb_top.wait_cycles(draw_range(60, 300));
+          // Stop injecting well before the program's closing SYSTEM instruction, because an
+          // upset after it escalates as specified
+          srr_tb_top.wait_cycles(200);
+          while (!finished && injected < 8) begin
+            srr_tb_top.wait_cycles(draw_range(40, 120));
             if (!finished) begin
               raise_parity(0);
               injected++;
