@@ -64,8 +64,9 @@ Findings
      - Every later store of the context is held at AWREADY behind an open device entry until the
        VP (see S1), so a second device store goes into the next epoch (``srr_core_port.sv``).
      - ``make unit-coreside`` passes: its port model flags any store accepted behind an open
-       device store, and the random masters hit the hold in both ports. No top-level run stores
-       to one device word twice in an epoch yet.
+       device store, and the random masters hit the hold in both ports. ``device_pairs`` stores
+       to one device word twice around a memory store and checks that both pushes reach the
+       device once and in order.
    * - R5
      - Two cores at one store in four ask 0.5 words per cycle in split mode. Single-beat writes
        at 8 outstanding and 20-cycle latency drain at most 8/21 = 0.38 words per cycle, a loss
@@ -109,6 +110,9 @@ Findings
        the response even after a squash, answers the re-executed load, and is released at the
        first VP after the load's commit (``srr_device_replay.sv``, ``srr_forward_memory.sv``).
      - ``device_once`` passes with 12 rollbacks in each mode and 40 side effects.
+       ``device_pairs`` adds two device loads back to back: a first version of the entry raised
+       the trigger of the second load before the first load's commit was aligned, the VP did not
+       release the entry, and the core hung. The trigger now waits for that commit.
        ``make unit-replay`` covers a rollback before the issue, with the read outstanding past
        the restart, after the response, after the commit, a VP between issue and commit, the
        stagger line in lockstep, a consumed entry and a mismatching re-executed load.
@@ -181,8 +185,8 @@ Findings
        ``srr_sequencer_context.sv``).
      - ``model/srr_protocol.m`` checks that a device write sees memory as program order had it,
        and fails when the hold is removed. ``make unit-coreside`` checks the hold at the port and
-       ``make unit-sequencer`` (``test_device``) the trigger. No top-level run stores to memory
-       between two device stores yet.
+       ``make unit-sequencer`` (``test_device``) the trigger. ``device_pairs`` samples the flag
+       word in memory at every doorbell and expects 1 at the first and 2 at the second.
    * - S2
      - A CSR instruction retired while the abort takes effect is executed twice, because commit
        records are ignored from the error on, so the SYSTEM escalation rule misses it.
