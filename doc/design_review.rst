@@ -259,8 +259,9 @@ The results in the table come from these runs.
        ``make unit-hsiao``, ``make unit-replay``
      - Pass
    * - ``make top-test``
-     - 18 of 21 runs pass, ``device_once`` and ``system_escalation`` among them. Three fail as
-       listed in ``dv/tb/known_failures.list``: ``registers`` (the self-test result slots read
+     - 18 of 21 runs pass, ``device_once`` and ``system_escalation`` among them. The later
+       ``device_pairs`` run and ``device_once`` pass on the final RTL, on which the whole list
+       has not been repeated. Three runs fail as listed in ``dv/tb/known_failures.list``: ``registers`` (the self-test result slots read
        0), ``reset_traffic`` (requests presented after a reset enter the journal, and core 1
        receives core 0's response IDs) and ``random`` (as described in R7). The reference
        model measured at most 23 cycles from abort to the last restart.

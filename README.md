@@ -63,7 +63,7 @@ make lint elab test
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
 On a clean clone `make lint elab test` passes: lint and elaboration are clean, the eight unit
-testbenches pass, and 18 of the 21 top-level runs pass while the other three are the known
+testbenches pass, and 19 of the 22 top-level runs pass while the other three are the known
 failures listed below. All four programs match the golden state in lockstep and in split mode.
 On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
 builds.
@@ -100,7 +100,6 @@ as KNOWN without failing.
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
-| `device_pairs` | failing test | In split mode an upset injected near core 0's closing SYSTEM instruction escalated, as the specification requires and the reference model predicted (seeds 1 and 25); the injections now stop earlier, and this version has not been run yet |
 | `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
