@@ -411,8 +411,10 @@ Epochs and validation points
 
 Each context has one open epoch. A VP closes it: every open journal entry of the context becomes
 validated, the checkpoint log of the context is merged into its checkpoint, and the restart PC
-becomes the next PC of the last aligned commit. All three happen in the same cycle, so a VP never
-stalls a core.
+becomes the next PC of the last aligned commit. The merge and the restart PC take effect in the
+VP cycle. The entries are validated in the same cycle, or a few cycles later when stores of the
+closing epoch are still being written into the journal (see `Conditions`_). A VP never stalls a
+core.
 
 Triggers
 ~~~~~~~~
@@ -449,10 +451,16 @@ the aligned commit of that cycle:
 
 * The pending-store queue of every core of the context is empty, so every store accepted on AXI
   has been seen on the aligned stream.
-* No store of the context waits in the core-port queue or is in the journal's insert pipeline or
-  in-flight store table, so every accepted store has been written into the journal.
+* No store of the context waits in the core-port queue or in the journal's match stage, so every
+  accepted store has made its coalesce or allocate decision.
 * No decode of an open entry of the context is in flight.
 * No error of the context is flagged in that cycle.
+
+Stores of the closing epoch that are still being written into the journal SRAM at the VP stay in
+the closing epoch. Their entries become validated in the cycle after the last of them is written,
+usually 1 or 2 cycles after the VP, and until then the journal takes no store of the context's
+next epoch. A rollback in that window discards only the next epoch, as at any other time. The
+deferral is not visible at the ports except as a later start of the drain.
 
 An error flagged in the same cycle as a VP wins. The epoch is then discarded and nothing is
 merged.
@@ -539,29 +547,41 @@ with RREADY high. It is made of the core-port queue,
 the two-stage journal match, the journal SRAM read (2 cycles, the macro output is registered),
 the decode and merge, and the memory read where one is needed.
 
-.. list-table:: Load latency in cycles
+.. list-table:: Load latency in cycles (measured by ``make perf``)
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Sources of the needed lanes
-     - Latency (measured)
+     - Lockstep
+     - Split
+   * - Memory only
+     - 9 + L
+     - 9 + L to 10 + L
    * - In-flight store table only
      - 6
+     - 6 to 7
    * - One journal entry
+     - 9
      - 9
    * - Open and validated entry, different banks
      - 9
+     - not possible
    * - Open and validated entry, same bank
      - 10
-   * - Memory only
+     - 10 to 11
+   * - One journal entry and memory
      - 9 + L
-   * - Memory and journal
      - 9 + L
 
-L is the memory's read latency, from its AR handshake to its R handshake. The figures are the
-smallest seen by the reference model of the testbench with the journal otherwise idle. A load
-whose lane must wait for an older validated entry to drain takes as long as that drain, which
-depends on the memory's write latency.
+L is the memory's read latency, from its AR handshake to its R handshake. The figures come from
+the ``load_latency`` test, which ``make perf`` runs with L = 4 cycles, memory writes held 200
+cycles so that validated entries stay in the journal, and no traffic other than the test
+program's. Where a range is given, the loads of one class differed by a cycle between the cores
+or iterations. Each load is classed by the lanes
+that its journal lookup finds in the in-flight table and in the supplying entries. In split mode
+a core owns one bank, so two entries always share it. A load whose lane must wait for an older
+validated entry to drain takes as long as that drain, which depends on the memory's write
+latency.
 
 Device regions
 --------------
@@ -899,6 +919,10 @@ Requests that meet
    * - A drain, a load lookup and an insert on one SRAM bank in one cycle
      - The bank serves one access per cycle. The order of service is free, but the drain is
        never starved while the journal is full, and no result changes.
+   * - A tag parity error in a validated entry while loads, stores and the drain use its ring
+     - The ring's requests wait until the tag has been repaired, and so does the freeing of any
+       of its entries by a B response, so BREADY of the memory port may stay low for a few
+       cycles. No result changes. An entry freed in the cycle of the upset is not repaired.
    * - A write to an RWC register outside the configuration window
      - PSLVERR. The register keeps its value.
    * - COMMAND.DRAIN during a rollback
@@ -1203,7 +1227,8 @@ the code word, and feeds the result to every decoder instance of that code. The 
 comparator gets the comparator pattern on one side and the same pattern with the chosen bit
 flipped on the other. Every decoder and the comparator report into their own result register.
 Results are captured in every cycle while CTRL.SELFTEST is 1 and hold while it is 0. Read them
-no earlier than 4 cycles after the access phase of the last write to a self-test register.
+no earlier than 4 cycles after the access phase of the last write to CTRL or a self-test
+register.
 
 Code word bit numbering, as used by the flip positions: the journal code word is the packed
 ``srr_journal_code_t``, bits 7:0 check and bits 74:8 the 67 info bits (``srr_journal_info_t``:
@@ -1247,15 +1272,31 @@ Result slots and the decoder instances that feed them:
 ==== ============================== =================================================
 Slot ST_J_RESULTk                   ST_C_RESULTk
 ==== ============================== =================================================
-0    Forwarding, bank 0 read        Restore streamer, word a
-1    Forwarding, bank 1 read        Restore streamer, word b
-2    Drain read-out                 Scrubber, file 0
-3    Journal merge read             Scrubber, file 1
-4    Journal tag repair             not used
-5-7  not used                       not used
+0    Forwarding, bank 0 read        File 0, word a (restore streamer and scrubber)
+1    Forwarding, bank 1 read        File 0, word b (restore streamer and scrubber)
+2    Drain read-out, bank 0         File 1, word a (restore streamer and scrubber)
+3    Drain read-out, bank 1         File 1, word b (restore streamer and scrubber)
+4    Journal merge read             not used
+5    Journal tag repair             not used
+6-7  not used                       not used
 ==== ============================== =================================================
 
-A slot that is not used reads 0.
+A slot that is not used reads 0. The restore streamer and the scrubber of a checkpoint file share
+one decoder per word, so each of those slots covers both.
+
+The syndrome is the sum of the H-matrix columns of the flipped positions. The columns of the
+info bits are the constant tables of ``srr_hsiao_pkg`` (``HsiaoJournalColumns`` and
+``HsiaoCheckpointColumns``), and check bit k has the column with only bit k set. CLASS is 1 when
+the syndrome equals one column, which is then corrected, and 2 when it is nonzero and equals
+none.
+
+The comparator compares the records as it does in lockstep: a difference in the valid flag
+(record bit 203, pattern bit 11) is a mismatch, and with both valid flags at 1 so is a difference
+in any other bit. With both at 0 the payload is not compared, so a flip of another bit reports
+no mismatch.
+
+The self-test verdicts never reach the sequencer. They are not logged or counted and raise no
+interrupt.
 
 Counters
 ~~~~~~~~

@@ -32,6 +32,7 @@ module srr_journal
     output srr_journal_code_t [      NumBanks-1:0]      journal_drain_read_code_o,
     input  logic              [   NumContexts-1:0]      drain_journal_free_valid_i,
     input  logic              [   NumContexts-1:0][2:0] drain_journal_free_count_i,
+    output logic              [   NumContexts-1:0]      journal_drain_free_hold_o,
     output srr_tag_t          [  JournalDepth-1:0]      journal_tags_o,
     output srr_ring_t         [   NumContexts-1:0]      journal_rings_o,
     input  logic              [   NumContexts-1:0]      seq_journal_validate_i,
@@ -41,6 +42,9 @@ module srr_journal
     output logic              [   NumContexts-1:0]      journal_seq_watermark_o,
     output logic              [   NumContexts-1:0]      journal_seq_empty_o,
     output srr_error_t        [   NumContexts-1:0]      journal_seq_error_o,
+    input  srr_st_journal_t                             apb_journal_selftest_i,
+    output srr_st_verdict_t                             journal_apb_selftest_merge_o,
+    output srr_st_verdict_t                             journal_apb_selftest_repair_o,
     output logic              [OccupancyWidth-1:0]      journal_apb_occupancy_o
 );
 
@@ -96,6 +100,13 @@ module srr_journal
   logic                                                           intake_keep;
   srr_mem_req_t                                                   intake_req;
   logic                                                           intake_ring;
+  logic              [      NumContexts-1:0]                      intake_hold;
+
+  // Epoch close
+  logic              [      NumContexts-1:0]                      validate_request;
+  logic              [      NumContexts-1:0]                      validate_pending_q;
+  logic              [      NumContexts-1:0]                      ring_validate;
+  logic              [      NumContexts-1:0]                      ring_discard;
 
   // Match stage
   match_stage_t                                                   match_q;
@@ -184,6 +195,8 @@ module srr_journal
   srr_ecc_class_e                                                 merge_ecc_class;
   srr_journal_info_t                                              merge_info;
   logic              [  JournalRamWidth-1:0]                      read_code;
+  srr_journal_info_t                                              merge_decode_info;
+  logic              [JournalCheckWidth-1:0]                      merge_decode_check;
   logic              [JournalCheckWidth-1:0]                      write_check;
   logic              [  JournalRamWidth-1:0]                      write_data;
 
@@ -216,6 +229,24 @@ module srr_journal
   logic              [      NumContexts-1:0]                      state_error;
   logic              [      NumContexts-1:0]                      state_error_q;
 
+  // Tag repair
+  logic              [     JournalDepth-1:0]                      repair_candidate;
+  logic              [         NumBanks-1:0]                      repair_read_valid;
+  srr_slot_t                                                      repair_read_slot;
+  logic              [         NumBanks-1:0]                      repair_read_grant;
+  logic                                                           repair_write_valid;
+  srr_slot_t                                                      repair_write_slot;
+  srr_word_addr_t                                                 repair_write_word_addr;
+  srr_strb_t                                                      repair_write_mask;
+  logic                                                           repair_write_device;
+  logic              [      NumContexts-1:0]                      repair_busy;
+  logic                                                           repair_report_valid;
+  logic                                                           repair_report_ring;
+  srr_error_t                                                     repair_report;
+  logic                                                           repair_report_taken;
+  logic              [      NumContexts-1:0]                      tags_unsettled;
+  logic                                                           lookup_hold;
+
   // Errors and status
   srr_error_t        [      NumContexts-1:0]                      error_q;
   srr_error_t        [      NumContexts-1:0]                      error_d;
@@ -238,10 +269,33 @@ module srr_journal
     assign core_ring[core] = (mode_q == MODE_SPLIT) ? 1'(core) : 1'b0;
   end
 
-  // Pick one request per cycle in round robin
+  // Close an epoch once the stores it holds in the insert pipeline have landed. The VP needs no
+  // store of its context in the match stage or reading, so only stores that have made their
+  // decision are left, and stores of the next epoch wait at the intake until the close.
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_close
+    assign validate_request[ring] = seq_journal_validate_i[ring] || validate_pending_q[ring];
+    assign ring_validate[ring] = validate_request[ring] && !inflight_ring_busy[ring];
+    assign intake_hold[ring] = validate_pending_q[ring] && inflight_ring_busy[ring];
+
+    // A discard while the close waits finds no store of its own epoch, so the stores of the
+    // closing epoch are kept
+    assign ring_discard[ring] = seq_journal_discard_i[ring] && !validate_pending_q[ring];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        validate_pending_q[ring] <= 1'b0;
+      end else begin
+        validate_pending_q[ring] <= validate_request[ring] && inflight_ring_busy[ring];
+      end
+    end
+  end
+
+  // Pick one request per cycle in round robin. A ring whose validated tags wait for a repair
+  // takes no request, because the address compare would run against a flipped tag.
   for (genvar core = 0; core < NumCores; core++) begin : g_eligible
     assign eligible[core] = port_journal_req_valid_i[core] &&
-        (!port_journal_req_i[core].write || !inflight_full);
+        (!port_journal_req_i[core].write || (!inflight_full && !intake_hold[core_ring[core]])) &&
+        !tags_unsettled[core_ring[core]];
   end
 
   always_comb begin
@@ -285,9 +339,14 @@ module srr_journal
       .land_word_addr_i        (write_q.info.word_addr),
       .land_mask_i             (write_q.info.mask),
       .land_device_i           (write_q.info.device),
+      .repair_valid_i          (repair_write_valid),
+      .repair_slot_i           (repair_write_slot),
+      .repair_word_addr_i      (repair_write_word_addr),
+      .repair_mask_i           (repair_write_mask),
+      .repair_device_i         (repair_write_device),
       .newer_open_set_i        (newer_open_set),
-      .validate_i              (seq_journal_validate_i),
-      .discard_i               (seq_journal_discard_i),
+      .validate_i              (ring_validate),
+      .discard_i               (ring_discard),
       .free_valid_i            (drain_journal_free_valid_i),
       .free_count_i            (drain_journal_free_count_i),
       .rings_i                 (rings),
@@ -295,6 +354,7 @@ module srr_journal
       .parity_open_error_o     (parity_open_error),
       .parity_validated_error_o(parity_validated_error),
       .parity_word_addr_o      (parity_word_addr),
+      .repair_candidate_o      (repair_candidate),
       .state_error_o           (state_error)
   );
 
@@ -334,7 +394,7 @@ module srr_journal
       .finalize_mask_i     (merge_info.mask),
       .release_i           (write_land),
       .release_index_i     (write_q.entry),
-      .discard_i           (seq_journal_discard_i),
+      .discard_i           (ring_discard),
       .read_index_i        (match_q.base_entry),
       .read_final_o        (inflight_read_final),
       .read_slot_o         (inflight_read_slot),
@@ -343,9 +403,12 @@ module srr_journal
       .ring_busy_o         (inflight_ring_busy)
   );
 
-  // Load the match stage
+  // Load the match stage. A load waits here while its ring has a tag to repair, since
+  // forwarding selects its lanes from the live tags.
+  assign lookup_hold = tags_unsettled[match_q.ring];
   assign match_drop = match_q.valid && seq_journal_discard_i[match_q.ring];
-  assign match_load_move = match_q.valid && !match_q.write && forward_journal_lookup_ready_i;
+  assign match_load_move = match_q.valid && !match_q.write && !lookup_hold &&
+      forward_journal_lookup_ready_i;
   assign match_store_move = match_q.valid && match_q.write && decision_ready && select_accept;
   assign match_store_go = match_store_move && !match_drop;
   assign match_accept = !match_q.valid || match_load_move || match_store_move;
@@ -384,7 +447,7 @@ module srr_journal
   end
 
   // Hand loads to forwarding
-  assign journal_forward_lookup_valid_o = match_q.valid && !match_q.write;
+  assign journal_forward_lookup_valid_o = match_q.valid && !match_q.write && !lookup_hold;
   assign journal_forward_lookup_o = '{
           core: match_q.core,
           device: match_q.device,
@@ -475,10 +538,10 @@ module srr_journal
   )) : '0;
 
   // Drop stores of a discarded ring at every stage
-  assign select_drop = select_q.valid && seq_journal_discard_i[select_q.ring];
-  assign read_drop = read_q.valid && seq_journal_discard_i[read_q.ring];
-  assign merge_drop = merge_q.valid && seq_journal_discard_i[merge_q.ring];
-  assign write_drop = write_q.valid && seq_journal_discard_i[write_q.ring];
+  assign select_drop = select_q.valid && ring_discard[select_q.ring];
+  assign read_drop = read_q.valid && ring_discard[read_q.ring];
+  assign merge_drop = merge_q.valid && ring_discard[merge_q.ring];
+  assign write_drop = write_q.valid && ring_discard[write_q.ring];
 
   // Advance the insert pipeline. A read is requested only when the read stage is sure to move
   // on, so that the macro output never needs a second holding register.
@@ -564,17 +627,30 @@ module srr_journal
           data: merge_code_q[JournalRamWidth-1-:DataWidth]
       };
 
+  // Take the self-test word on the registered side, since the tag fields come from the stage
+  // register and not from the macro
+  assign merge_decode_info = apb_journal_selftest_i.enable ? apb_journal_selftest_i.code.info :
+      merge_stored_info;
+  assign merge_decode_check = apb_journal_selftest_i.enable ? apb_journal_selftest_i.code.check :
+      merge_code_q[JournalCheckWidth-1:0];
+
   srr_hsiao_dec #(
       .InfoWidth (JournalInfoWidth),
       .CheckWidth(JournalCheckWidth)
   ) u_merge_dec (
-      .info_i     (merge_stored_info),
-      .check_i    (merge_code_q[JournalCheckWidth-1:0]),
+      .info_i     (merge_decode_info),
+      .check_i    (merge_decode_check),
       .info_o     (merge_corrected_info),
       .check_o    (merge_corrected_check),
       .syndrome_o (merge_syndrome),
       .ecc_class_o(merge_ecc_class)
   );
+
+  assign journal_apb_selftest_merge_o = '{
+          ecc_class: merge_ecc_class,
+          data_match: merge_corrected_info == apb_journal_selftest_i.pattern,
+          syndrome: merge_syndrome
+      };
 
   always_comb begin
     merge_info = merge_q.info;
@@ -638,7 +714,12 @@ module srr_journal
         .insert_write_slot_i      (write_q.slot),
         .insert_write_data_i      (write_data),
         .insert_write_grant_o     (bank_insert_write_grant[bank]),
+        .repair_read_valid_i      (repair_read_valid[bank]),
+        .repair_read_slot_i       (repair_read_slot),
+        .repair_read_grant_o      (repair_read_grant[bank]),
         .tags_i                   (bank_tags[bank]),
+        .selftest_enable_i        (apb_journal_selftest_i.enable),
+        .selftest_code_i          (apb_journal_selftest_i.code),
         .forward_read_data_valid_o(journal_forward_read_data_valid_o[bank]),
         .drain_read_data_valid_o  (journal_drain_read_data_valid_o[bank]),
         .read_code_o              (bank_read_code[bank]),
@@ -648,6 +729,39 @@ module srr_journal
     assign journal_forward_read_code_o[bank] = bank_read_code[bank];
     assign journal_drain_read_code_o[bank]   = bank_read_code[bank];
   end
+
+  // Repair tags of validated entries
+  srr_journal_repair #(
+      .JournalDepth(JournalDepth)
+  ) u_repair (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mode_i            (mode_q),
+      .candidate_i       (repair_candidate),
+      .tags_i            (tags),
+      .read_valid_o      (repair_read_valid),
+      .read_slot_o       (repair_read_slot),
+      .read_grant_i      (repair_read_grant),
+      .ram_rdata_i       (bank_rdata),
+      .write_block_i     (write_land),
+      .write_valid_o     (repair_write_valid),
+      .write_slot_o      (repair_write_slot),
+      .write_word_addr_o (repair_write_word_addr),
+      .write_mask_o      (repair_write_mask),
+      .write_device_o    (repair_write_device),
+      .busy_o            (repair_busy),
+      .report_valid_o    (repair_report_valid),
+      .report_ring_o     (repair_report_ring),
+      .report_o          (repair_report),
+      .report_taken_i    (repair_report_taken),
+      .selftest_i        (apb_journal_selftest_i),
+      .selftest_verdict_o(journal_apb_selftest_repair_o)
+  );
+
+  // Hold requests from the cycle a validated tag fails its parity until its repair ends, and
+  // hold the drain's frees of the ring while the repair runs
+  assign tags_unsettled = repair_busy | parity_validated_error;
+  assign journal_drain_free_hold_o = repair_busy;
 
   // Keep the ring pointers
   assign watermark_threshold = (mode_q == MODE_SPLIT) ? (cfg_i.watermark >> 1) : cfg_i.watermark;
@@ -689,8 +803,8 @@ module srr_journal
         .land_i             (ring_land[ring]),
         .free_valid_i       (drain_journal_free_valid_i[ring]),
         .free_count_i       (drain_journal_free_count_i[ring]),
-        .validate_i         (seq_journal_validate_i[ring]),
-        .discard_i          (seq_journal_discard_i[ring]),
+        .validate_i         (ring_validate[ring]),
+        .discard_i          (ring_discard[ring]),
         .watermark_i        (watermark_threshold),
         .ring_o             (rings[ring]),
         .allocate_position_o(ring_allocate_position[ring]),
@@ -711,8 +825,10 @@ module srr_journal
     end
   end
 
-  // Rank the errors of each ring, state errors first
+  // Rank the errors of each ring, state errors first. A repair outcome waits until it is
+  // ranked first, and a corrected one comes last because it only logs.
   always_comb begin
+    repair_report_taken = 1'b0;
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
       error_d[ring] = '0;
       error_d[ring].cause = ERR_NONE;
@@ -720,13 +836,12 @@ module srr_journal
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = ERR_JOURNAL_STATE;
         error_d[ring].validated = 1'b1;
-      end else if (parity_validated_error[ring]) begin
-        error_d[ring].valid = 1'b1;
-        error_d[ring].cause = ERR_TAG_PARITY;
-        error_d[ring].validated = 1'b1;
-        error_d[ring].addr = {parity_word_addr[ring], 2'b00};
+      end else if (repair_report_valid && (repair_report_ring == 1'(ring)) &&
+                   repair_report.uncorrectable) begin
+        error_d[ring] = repair_report;
+        repair_report_taken = 1'b1;
       end else if (merge_move && !merge_drop && (merge_q.ring == 1'(ring)) &&
-                   (merge_ecc_class != ECC_CLEAN)) begin
+                   (merge_ecc_class != ECC_CLEAN) && !apb_journal_selftest_i.enable) begin
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = (merge_ecc_class == ECC_CORRECTED) ? ERR_JOURNAL_SINGLE :
             ERR_JOURNAL_DOUBLE;
@@ -736,6 +851,9 @@ module srr_journal
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = ERR_TAG_PARITY;
         error_d[ring].addr  = {parity_word_addr[ring], 2'b00};
+      end else if (repair_report_valid && (repair_report_ring == 1'(ring))) begin
+        error_d[ring] = repair_report;
+        repair_report_taken = 1'b1;
       end
     end
   end
@@ -752,7 +870,8 @@ module srr_journal
 
   // Report status per context
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_status
-    assign journal_seq_insert_idle_o[ring] = !inflight_ring_busy[ring];
+    assign journal_seq_insert_idle_o[ring] = !(match_q.valid && match_q.write &&
+        (match_q.ring == 1'(ring)));
     assign journal_seq_decode_busy_o[ring] =
         (select_q.valid && select_q.read && (select_q.ring == 1'(ring))) ||
         (read_q.valid && (read_q.ring == 1'(ring))) ||

@@ -55,6 +55,8 @@ module srr_top
   srr_commit_t       [      NumCores-1:0]      commit_port_aligned;
   logic              [      NumCores-1:0]      port_apb_full_stall;
   logic              [      NumCores-1:0]      lockstep_port_device_checked;
+  logic              [      NumCores-1:0]      port_context_idle;
+  logic              [      NumCores-1:0]      port_squash;
 
   // Commit interface
   logic              [      NumCores-1:0]      commit_store_valid;
@@ -83,6 +85,7 @@ module srr_top
   srr_journal_code_t [      NumBanks-1:0]      journal_drain_read_code;
   logic              [   NumContexts-1:0]      drain_journal_free_valid;
   logic              [   NumContexts-1:0][2:0] drain_journal_free_count;
+  logic              [   NumContexts-1:0]      journal_drain_free_hold;
   srr_tag_t          [  JournalDepth-1:0]      journal_tags;
   srr_ring_t         [   NumContexts-1:0]      journal_rings;
   logic              [   NumContexts-1:0]      journal_seq_insert_idle;
@@ -148,12 +151,33 @@ module srr_top
   srr_error_t                                  seq_apb_error;
   logic                                        seq_apb_error_context;
 
+  // Checker self-test
+  srr_selftest_t                               apb_selftest;
+  srr_st_verdict_t   [      NumBanks-1:0]      forward_apb_selftest;
+  srr_st_verdict_t   [      NumBanks-1:0]      drain_apb_selftest;
+  srr_st_verdict_t                             journal_apb_selftest_merge;
+  srr_st_verdict_t                             journal_apb_selftest_repair;
+  srr_st_verdict_t   [      NumCores-1:0][1:0] checkpoint_apb_selftest;
+  srr_st_verdict_t   [ SelftestSlots-1:0]      journal_apb_selftest;
+  srr_st_verdict_t   [ SelftestSlots-1:0]      checkpoint_apb_selftest_slots;
+  logic                                        commit_apb_selftest_mismatch;
+
   // Reset synchronizer
   srr_reset_sync u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
+
+  // Answer requests with no side effect while the context of the port does not run, as in a
+  // rollback. In lockstep core 1 then leaves the mirror and is answered by its own port.
+  for (genvar core = 0; core < NumCores; core++) begin : g_port_squash
+    srr_ctx_state_e owner_state;
+    assign owner_state = (cfg.mode == MODE_SPLIT) ? seq_apb_ctx_state[core] : seq_apb_ctx_state[0];
+    assign port_context_idle[core] = (owner_state == CTX_HALTED) ||
+        (owner_state == CTX_DRAINED) || (owner_state == CTX_ESCALATED);
+    assign port_squash[core] = seq_port_squash[core] || port_context_idle[core];
+  end
 
   // Lockstep AXI mirror and request compare
   srr_lockstep_axi u_lockstep_axi (
@@ -170,7 +194,7 @@ module srr_top
       .lockstep_commit_store_valid_o (commit_store_valid),
       .lockstep_commit_store_o       (commit_store),
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
-      .seq_lockstep_squash_i         (seq_port_squash),
+      .seq_lockstep_squash_i         (port_squash),
       .lockstep_seq_error_o          (lockstep_seq_error)
   );
 
@@ -197,7 +221,7 @@ module srr_top
         .port_commit_store_o           (port_commit_store[core]),
         .lockstep_port_device_checked_i(lockstep_port_device_checked[core]),
         .seq_port_hold_writes_i        (seq_port_hold_writes[core]),
-        .seq_port_squash_i             (seq_port_squash[core]),
+        .seq_port_squash_i             (port_squash[core]),
         .seq_port_device_go_i          (seq_port_device_go[core]),
         .seq_port_vp_i                 (seq_checkpoint_vp[core]),
         .commit_port_aligned_i         (commit_port_aligned[core]),
@@ -227,7 +251,9 @@ module srr_top
       .commit_aligned_o           (commit_aligned),
       .commit_seq_pending_empty_o (commit_seq_pending_empty),
       .commit_seq_error_o         (commit_seq_error),
-      .commit_seq_system_retired_o(commit_seq_system_retired)
+      .commit_seq_system_retired_o(commit_seq_system_retired),
+      .apb_commit_selftest_i      (apb_selftest.compare),
+      .commit_apb_st_mismatch_o   (commit_apb_selftest_mismatch)
   );
 
   // Store journal
@@ -259,6 +285,7 @@ module srr_top
       .journal_drain_read_code_o        (journal_drain_read_code),
       .drain_journal_free_valid_i       (drain_journal_free_valid),
       .drain_journal_free_count_i       (drain_journal_free_count),
+      .journal_drain_free_hold_o        (journal_drain_free_hold),
       .journal_tags_o                   (journal_tags),
       .journal_rings_o                  (journal_rings),
       .seq_journal_validate_i           (seq_journal_validate),
@@ -268,7 +295,10 @@ module srr_top
       .journal_seq_watermark_o          (journal_seq_watermark),
       .journal_seq_empty_o              (journal_seq_empty),
       .journal_seq_error_o              (journal_seq_error),
-      .journal_apb_occupancy_o          (journal_apb_occupancy)
+      .journal_apb_occupancy_o          (journal_apb_occupancy),
+      .apb_journal_selftest_i           (apb_selftest.journal),
+      .journal_apb_selftest_merge_o     (journal_apb_selftest_merge),
+      .journal_apb_selftest_repair_o    (journal_apb_selftest_repair)
   );
 
   // Load forwarding
@@ -305,7 +335,10 @@ module srr_top
       .forward_port_device_fill_live_o  (forward_port_device_fill_live),
       .seq_forward_squash_i             (seq_forward_squash),
       .forward_seq_decode_busy_o        (forward_seq_decode_busy),
-      .forward_seq_error_o              (forward_seq_error)
+      .forward_seq_error_o              (forward_seq_error),
+      .apb_forward_selftest_enable_i    (apb_selftest.journal.enable),
+      .apb_forward_selftest_pattern_i   (apb_selftest.journal.pattern),
+      .forward_apb_selftest_o           (forward_apb_selftest)
   );
 
   // Drain engine
@@ -324,6 +357,7 @@ module srr_top
       .journal_drain_read_code_i      (journal_drain_read_code),
       .drain_journal_free_valid_o     (drain_journal_free_valid),
       .drain_journal_free_count_o     (drain_journal_free_count),
+      .journal_drain_free_hold_i      (journal_drain_free_hold),
       .drain_mem_aw_valid_o           (drain_mem_aw_valid),
       .drain_mem_aw_o                 (drain_mem_aw),
       .mem_drain_aw_ready_i           (mem_drain_aw_ready),
@@ -335,7 +369,10 @@ module srr_top
       .drain_mem_b_ready_o            (drain_mem_b_ready),
       .seq_drain_stop_i               (seq_drain_stop),
       .drain_seq_idle_o               (drain_seq_idle),
-      .drain_seq_error_o              (drain_seq_error)
+      .drain_seq_error_o              (drain_seq_error),
+      .apb_drain_selftest_enable_i    (apb_selftest.journal.enable),
+      .apb_drain_selftest_pattern_i   (apb_selftest.journal.pattern),
+      .drain_apb_selftest_o           (drain_apb_selftest)
   );
 
   // Memory port
@@ -373,7 +410,9 @@ module srr_top
       .seq_checkpoint_boot_i        (seq_checkpoint_boot),
       .checkpoint_core_beat_o       (checkpoint_core_beat),
       .checkpoint_seq_restore_done_o(checkpoint_seq_restore_done),
-      .checkpoint_seq_error_o       (checkpoint_seq_error)
+      .checkpoint_seq_error_o       (checkpoint_seq_error),
+      .apb_checkpoint_selftest_i    (apb_selftest.checkpoint),
+      .checkpoint_apb_selftest_o    (checkpoint_apb_selftest)
   );
 
   // Recovery sequencer
@@ -443,8 +482,30 @@ module srr_top
       .seq_apb_error_context_i(seq_apb_error_context),
       .journal_apb_occupancy_i(journal_apb_occupancy),
       .port_apb_full_stall_i  (port_apb_full_stall),
+      .apb_selftest_o         (apb_selftest),
+      .journal_apb_st_i       (journal_apb_selftest),
+      .checkpoint_apb_st_i    (checkpoint_apb_selftest_slots),
+      .commit_apb_mismatch_i  (commit_apb_selftest_mismatch),
       .irq_o                  (irq_o)
   );
+
+  // Gather the self-test verdicts into their result slots; tag repair has no decoder yet
+  always_comb begin
+    journal_apb_selftest = '0;
+    checkpoint_apb_selftest_slots = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      journal_apb_selftest[SelftestJournalForward+bank] = forward_apb_selftest[bank];
+      journal_apb_selftest[SelftestJournalDrain+bank]   = drain_apb_selftest[bank];
+    end
+    journal_apb_selftest[SelftestJournalMerge]  = journal_apb_selftest_merge;
+    journal_apb_selftest[SelftestJournalRepair] = journal_apb_selftest_repair;
+    for (int file = 0; file < NumCores; file++) begin
+      for (int port = 0; port < 2; port++) begin
+        checkpoint_apb_selftest_slots[SelftestCheckpointFile+2*file+port] =
+            checkpoint_apb_selftest[file][port];
+      end
+    end
+  end
 
   // Restore ports
   for (genvar core = 0; core < NumCores; core++) begin : g_restore

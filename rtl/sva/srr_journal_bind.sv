@@ -29,10 +29,15 @@ bind srr_journal srr_journal_checker #(
     .seq_journal_validate_i           (seq_journal_validate_i),
     .seq_journal_discard_i            (seq_journal_discard_i),
     .journal_seq_insert_idle_o        (journal_seq_insert_idle_o),
+    .ring_validate                    (ring_validate),
+    .ring_discard                     (ring_discard),
+    .validate_pending_q               (validate_pending_q),
+    .inflight_ring_busy               (inflight_ring_busy),
     .bank_insert_read_grant           (bank_insert_read_grant),
     .bank_insert_write_grant          (bank_insert_write_grant),
     .intake_keep                      (intake_keep),
     .intake_store                     (intake_req.write),
+    .intake_ring                      (intake_ring),
     .inflight_full                    (inflight_full),
     .match_valid                      (match_q.valid),
     .match_ring                       (match_q.ring),
@@ -46,5 +51,11 @@ bind srr_journal srr_journal_checker #(
     .write_slot                       (write_q.slot),
     .write_word_addr                  (write_q.info.word_addr),
     .ring_claimed                     (ring_claimed),
-    .ring_allocate_position           (ring_allocate_position)
+    .ring_allocate_position           (ring_allocate_position),
+    .core_ring                        (core_ring),
+    .tags_unsettled                   (tags_unsettled),
+    .repair_busy                      (repair_busy),
+    .repair_slot                      (repair_read_slot),
+    .repair_write_valid               (repair_write_valid),
+    .repair_write_slot                (repair_write_slot)
 );

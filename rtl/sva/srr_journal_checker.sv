@@ -31,10 +31,15 @@ module srr_journal_checker
     input logic [NumContexts-1:0] seq_journal_validate_i,
     input logic [NumContexts-1:0] seq_journal_discard_i,
     input logic [NumContexts-1:0] journal_seq_insert_idle_o,
+    input logic [NumContexts-1:0] ring_validate,
+    input logic [NumContexts-1:0] ring_discard,
+    input logic [NumContexts-1:0] validate_pending_q,
+    input logic [NumContexts-1:0] inflight_ring_busy,
     input logic [NumBanks-1:0] bank_insert_read_grant,
     input logic [NumBanks-1:0] bank_insert_write_grant,
     input logic intake_keep,
     input logic intake_store,
+    input logic intake_ring,
     input logic inflight_full,
     input logic match_valid,
     input logic match_ring,
@@ -50,7 +55,13 @@ module srr_journal_checker
     input srr_slot_t write_slot,
     input srr_word_addr_t write_word_addr,
     input logic [NumContexts-1:0][OccupancyWidth-1:0] ring_claimed,
-    input srr_slot_t [NumContexts-1:0] ring_allocate_position
+    input srr_slot_t [NumContexts-1:0] ring_allocate_position,
+    input logic [NumCores-1:0] core_ring,
+    input logic [NumContexts-1:0] tags_unsettled,
+    input logic [NumContexts-1:0] repair_busy,
+    input srr_slot_t repair_slot,
+    input logic repair_write_valid,
+    input srr_slot_t repair_write_slot
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
@@ -62,6 +73,11 @@ module srr_journal_checker
   logic      [NumContexts-1:0]                     open_left;
   logic                                            open_duplicate;
   logic      [   NumBanks-1:0]                     bank_grant_count_ok;
+  // Only the flags of the repaired entry are checked
+  // verilator lint_off UNUSEDSIGNAL
+  srr_tag_t                                        repair_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            repair_allocation_lost_q;
 
   // Size each ring for the mode
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
@@ -113,12 +129,12 @@ module srr_journal_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake_keep && intake_store |-> !inflight_full);
 
-  // Lookup handshake holds until forwarding takes the load
+  // Lookup handshake holds until forwarding takes the load; a tag repair may pause it
   a_lookup_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     journal_forward_lookup_valid_o && !forward_journal_lookup_ready_i &&
     !seq_journal_discard_i[match_ring]
-    |=> journal_forward_lookup_valid_o && $stable(
+    |=> (journal_forward_lookup_valid_o || tags_unsettled[match_ring]) && $stable(
       journal_forward_lookup_o
   ) && $stable(
       journal_forward_lookup_match_o
@@ -206,27 +222,44 @@ module srr_journal_checker
 
     a_validate_discard_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(seq_journal_validate_i[ring] && seq_journal_discard_i[ring]));
+      !(seq_journal_validate_i[ring] && seq_journal_discard_i[ring]) &&
+      !(ring_validate[ring] && ring_discard[ring]));
+
+    a_validate_no_decision_left :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_journal_validate_i[ring] |-> journal_seq_insert_idle_o[ring] &&
+        !(intake_keep && intake_store && intake_ring == 1'(ring)));
 
     a_validate_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_journal_validate_i[ring] |-> journal_seq_insert_idle_o[ring] &&
+      ring_validate[ring] |-> !inflight_ring_busy[ring] &&
         ring_allocate_position[ring] == journal_rings_o[ring].tail);
+
+    // The close waits only for stores already in the table, and no new store joins them
+    a_close_waits_for_table :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) validate_pending_q[ring] |-> $past(
+        inflight_ring_busy[ring]
+    ));
+
+    a_close_holds_stores :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      validate_pending_q[ring] && inflight_ring_busy[ring] |->
+        !(intake_keep && intake_store && intake_ring == 1'(ring)));
 
     a_validate_closes_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_journal_validate_i[ring] |=> !open_left[ring]);
+      ring_validate[ring] |=> !open_left[ring]);
 
     a_discard_clears_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_journal_discard_i[ring] |=> !open_left[ring]);
+      ring_discard[ring] |=> !open_left[ring]);
   end
 
   // The mode changes only with both rings empty, since the pointers restart at zero
   a_mode_change_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mode_change |-> journal_rings_o[0].count == '0 && journal_rings_o[1].count == '0 &&
-      ring_claimed[0] == '0 && ring_claimed[1] == '0 && journal_seq_insert_idle_o == '1);
+      ring_claimed[0] == '0 && ring_claimed[1] == '0 && inflight_ring_busy == '0);
 
   // Allocation takes a free slot that forwarding does not hold
   a_allocate_free_slot :
@@ -237,7 +270,7 @@ module srr_journal_checker
 
   a_land_at_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_land && write_allocate && !seq_journal_discard_i[write_ring] |->
+    write_land && write_allocate && !ring_discard[write_ring] |->
       !journal_tags_o[write_slot[SlotBits-1:0]].written &&
       !forward_journal_slot_hold_i[write_slot[SlotBits-1:0]] &&
       write_slot == srr_ring_slot(
@@ -246,14 +279,53 @@ module srr_journal_checker
 
   a_coalesce_into_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_land && !write_allocate && !seq_journal_discard_i[write_ring] |->
+    write_land && !write_allocate && !ring_discard[write_ring] |->
       journal_tags_o[write_slot[SlotBits-1:0]].written &&
       !journal_tags_o[write_slot[SlotBits-1:0]].validated &&
       journal_tags_o[write_slot[SlotBits-1:0]].word_addr == write_word_addr);
 
+  // Tag repair: requests wait, frees wait, and the write goes to the allocation it started on
+  for (genvar core = 0; core < NumCores; core++) begin : g_repair_intake
+    a_intake_waits_for_repair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_port_req_ready_o[core] |-> !tags_unsettled[core_ring[core]]);
+  end
+
+  a_lookup_waits_for_repair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    journal_forward_lookup_valid_o |-> !tags_unsettled[match_ring]);
+
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_repair_free
+    a_repair_holds_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      repair_busy[ring] |-> !drain_journal_free_valid_i[ring]);
+  end
+
+  assign repair_tag = journal_tags_o[repair_slot[SlotBits-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_allocation_lost_q <= 1'b0;
+    end else if (repair_busy == '0) begin
+      repair_allocation_lost_q <= 1'b0;
+    end else if (!repair_tag.written || !repair_tag.validated ||
+                 (write_land && write_allocate && write_slot == repair_slot)) begin
+      repair_allocation_lost_q <= 1'b1;
+    end
+  end
+
+  a_repair_keeps_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_busy != '0 |-> repair_tag.written && repair_tag.validated);
+
+  a_repair_writes_own_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_write_valid |-> repair_write_slot == repair_slot && !repair_allocation_lost_q &&
+      repair_tag.written && repair_tag.validated && !write_land);
+
   // At most one open entry per word address in a ring
   a_one_open_per_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_land && write_allocate && !seq_journal_discard_i[write_ring] |-> !open_duplicate);
+    write_land && write_allocate && !ring_discard[write_ring] |-> !open_duplicate);
 
 endmodule

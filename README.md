@@ -25,7 +25,8 @@ point.
   AXI requests are compared, one 128-entry journal) and split (each core has its own context and a
   64-entry ring).
 - Store journal with a two-stage address match, an in-flight store table, coalescing with
-  read-merge, flash validate and discard, tag parity and a pointer cross-check.
+  read-merge, flash validate and discard, tag parity with repair of validated tags, and a
+  pointer cross-check.
 - Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
   validated entry and memory.
 - Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
@@ -58,15 +59,19 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, with and without the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
-| `make perf` | Commit-rate loss at interval 256 in both modes |
+| `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
+| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
 
-On a clean clone `make lint elab test` passes: lint and elaboration are clean, the eight unit
-testbenches pass, and 19 of the 22 top-level runs pass while the other three are the known
-failures listed below. All four programs match the golden state in lockstep and in split mode.
+On a clean clone `make lint elab test` passes: lint and elaboration are clean, the unit
+testbenches pass, and every top-level run passes except the known failures listed below. All four programs match the golden state in lockstep and in split mode.
 On a loaded 8-core machine the whole command took about 30 minutes, most of it the Verilator
 builds.
+
+kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
+`make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
+`build/fault` made with `python3.13` (set `FAULT_PYTHON` to use another interpreter).
 
 Spike is not served by any package registry here. QEMU's RV32 system emulator stands in for it:
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
@@ -77,10 +82,12 @@ of every program run.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Commit-rate loss, lockstep, interval 256 | under 2% | 0.74% | yes | `make perf` |
-| Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
+| Commit-rate loss, lockstep, interval 256 | under 2% | 0.00% | yes | `make perf` |
+| Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
+| Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
 | Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
@@ -91,18 +98,17 @@ The full-size design is past 40,000 cells, so a layout runs at a reduced journal
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
-The three failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
+The failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
 as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
+| Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
+| Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
-| `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
+| Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
-| `reset_traffic` | failing test | A request in the first cycle after reset, while the cores are halted, takes a journal entry, and core 1 still gets core 0's mirrored answers |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
-| Tag repair of validated entries | not built | A tag parity error in a validated entry is reported but not repaired |
 | Upset campaign (`make campaign`), core upset injection driver | not built | The core model has the injection hooks; the random test injects parity errors and rollbacks only |
 | Recovery bound at the top level | partly measured | The reference model checks the 48-cycle bound on every rollback of the passing runs; no make target reports the maximum yet |
 | Coverage, formal and mutant targets | not built | The 30 mutant rows are drawn and committed in `dv/mutants/mutants.tsv`, but their runs are not finished and no mutant target is in CI yet; coverage and SymbiYosys proofs are not started |
