@@ -34,7 +34,11 @@ point.
 - Register checkpoint with a coalesced log, a one-cycle merge at each validation point, a scrubber
   and a restore streamer that sends two registers per cycle.
 - Recovery sequencer with the validation-point triggers (interval 16 to 1,024, watermark, device
-  load, trap or SYSTEM instruction, drain request, software force) and the 8-cycle deferral hold.
+  load and device store, trap or SYSTEM instruction, drain request, software force) and the
+  8-cycle deferral hold.
+- Device regions: stores held behind an open device store until its VP, and a replay entry per
+  core port that answers a re-executed device load after a rollback, so every device access
+  happens once.
 - APB4 register block with a C header (`sw/srr_regs.h`).
 
 The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
@@ -117,10 +121,7 @@ as KNOWN without failing.
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
-| `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
 | `random` | failing test | A commit-record flip can turn an instruction into a SYSTEM opcode. The block then escalates as specified, and the test still counts every escalation as a failure |
-| Device store as a VP trigger, and normal stores held while the context has an open device entry | not built | In the specification and checked by `model/srr_protocol.m`; the RTL still lets a later store coalesce ahead of an earlier device write |
-| A second device store to an address with an open device entry held at AWREADY | not built | In the specification; no test yet |
 | Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
 | Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
 | Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
@@ -128,6 +129,7 @@ as KNOWN without failing.
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | CI wall time 57 minutes against the ten-minute aim (`time .ci/run`) | missed target | Measured on the shared machine under a load average of 16 to 42; the run used 65 minutes of CPU time, and no idle-machine figure exists yet |
 | Formal in CI | not built | `make formal` is not part of the CI command |
+| Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 
