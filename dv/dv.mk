@@ -28,7 +28,8 @@ DV_GOLDEN    := $(foreach name,$(filter-out $(DV_NO_GOLDEN),$(DV_NAMES)),\
 # Bench sources; the RTL comes from the shipped file lists
 DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv \
                 dv/tb/srr_periph_model.sv dv/tb/srr_apb_master.sv dv/tb/srr_ref_model.sv \
-                dv/tb/srr_tests.sv dv/tb/srr_tb_top.sv
+                dv/tb/srr_tests.sv dv/tb/srr_directed_tests.sv \
+                dv/tb/srr_tb_top.sv
 DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt)
 DV_VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
                 -j $(JOBS) --output-split 3000 --output-split-cfuncs 300 \

@@ -212,6 +212,8 @@ module srr_tb_top;
 
   srr_tests u_tests ();
 
+  srr_directed_tests u_directed ();
+
   // Ideal data port: every request is taken at once and answered in the next cycle. It writes
   // the memory model through its backdoor, so it is a plain always block.
   for (genvar core = 0; core < NumCores; core++) begin : gen_ideal
@@ -862,7 +864,13 @@ module srr_tb_top;
       case (test_name)
         "program": run_program();
         "perf": run_perf();
-        default: u_tests.run(test_name);
+        default: begin
+          if (u_directed.has_test(test_name)) begin
+            u_directed.run(test_name);
+          end else begin
+            u_tests.run(test_name);
+          end
+        end
       endcase
 
       // Count what the models saw during the test

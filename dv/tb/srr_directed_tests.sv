@@ -1,0 +1,1646 @@
+// Directed recovery, device and reset tests
+
+// Records and answers are sampled whole, and each check reads only the fields it needs
+/* verilator lint_off UNUSEDSIGNAL */
+module srr_directed_tests;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import srr_pkg::*;
+  import srr_tb_pkg::*;
+
+  localparam int unsigned RecoveryBudget = 48;
+  localparam int unsigned WaitLimit = 200000;
+  localparam logic [6:0] LoadOpcode = 7'b0000011;
+  localparam logic [31:0] RetryLimitCause = 32'(ERR_RETRY_LIMIT);
+  localparam logic [31:0] SystemWindowCause = 32'(ERR_SYSTEM_WINDOW);
+  localparam logic [31:0] AxiMismatchCause = 32'(ERR_AXI_MISMATCH);
+  localparam int unsigned DeviceSteps = 12;
+  localparam logic [11:0] RollbackParity = 12'(RegCntRollback0 + 4 * 3);
+  localparam logic [11:0] RollbackAxi = 12'(RegCntRollback0 + 4 * 2);
+
+  typedef struct {
+    longint unsigned cycle;
+    logic [4:0]      rd;
+    logic [31:0]     value;
+    logic [31:0]     next_pc;
+  } record_t;
+
+  // Error flags waiting for the restart of the last core of their context
+  longint unsigned flag_queue[NumContexts][$];
+  int unsigned recoveries;
+  int unsigned worst_recovery;
+  longint unsigned last_flag[NumContexts];
+  longint unsigned last_restart[NumCores];
+  int unsigned restarts[NumCores];
+  int unsigned abort_rises[NumCores];
+  int unsigned beats_seen[NumCores];
+  int unsigned restore_restarts[NumCores];
+
+  // Last restore seen on each restore port
+  logic [31:0] restore_words[NumCores][CheckpointWords];
+  logic [31:0] finished_words[NumCores][CheckpointWords];
+  logic [31:0] finished_pc[NumCores];
+  int unsigned finished_restores[NumCores];
+
+  // Memory port bookkeeping
+  int unsigned writes_outstanding;
+  bit device_write_outstanding;
+  bit order_check;
+  bit order_check_lockstep_reads;
+  int unsigned order_errors;
+  int unsigned device_aw_count;
+  int unsigned device_ar_count;
+  longint unsigned device_ar_cycle;
+  longint unsigned device_r_cycle;
+  bit containment_armed;
+  longint unsigned containment_flag;
+  int unsigned late_aw;
+  longint unsigned aw_handshakes;
+  longint unsigned wlast_handshakes;
+  longint unsigned b_handshakes;
+  logic mem_aw_valid_q;
+  logic mem_aw_handshake_q;
+
+  // Epoch events
+  longint unsigned vp_cycles[NumContexts][$];
+  longint unsigned discard_cycles[NumContexts][$];
+  logic [31:0] vp_restart_pc[NumContexts][$];
+
+  // Commit tracking of one core for the VP-cycle register write
+  bit track_enable;
+  int track_core;
+  int unsigned track_bound;
+  bit track_ignore;
+  record_t track_records[$];
+  bit track_event;
+  bit track_has_commit;
+  bit track_dirty;
+  record_t track_commit;
+
+  // Lockstep request compare of the bench, for the cycle of an AXI mismatch
+  srr_axi_req_t core0_req_history[StaggerCycles];
+  longint unsigned ar_mismatch_cycle;
+  bit ar_mismatch_armed;
+
+  // Commit of a device load on the monitored core
+  longint unsigned device_load_commit_cycle;
+  longint unsigned device_load_r_cycle;
+
+  // Restore port of the previous cycle, and the buffer of the device program
+  logic [NumCores-1:0] abort_q;
+  logic [31:0] steps_buffer;
+
+  initial begin
+    order_check = 1'b0;
+    order_check_lockstep_reads = 1'b0;
+    containment_armed = 1'b0;
+    track_enable = 1'b0;
+    ar_mismatch_armed = 1'b0;
+    steps_buffer = '0;
+    abort_q = '0;
+    clear_monitor();
+  end
+
+  // Messages
+  task automatic note(input string message);
+    srr_tb_top.note(message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      srr_tb_top.error(message);
+    end
+  endtask
+
+  function automatic string mode_name(input srr_mode_e mode);
+    return (mode == MODE_SPLIT) ? "split" : "lockstep";
+  endfunction
+
+  function automatic int context_of(input int core);
+    return (srr_tb_top.mode == MODE_SPLIT) ? core : 0;
+  endfunction
+
+  function automatic int last_core(input int ctx);
+    return (srr_tb_top.mode == MODE_SPLIT) ? ctx : 1;
+  endfunction
+
+  // Cycles from a parity input to its flag: the record of its cycle reaches the aligned stream
+  function automatic int unsigned parity_delay(input int core);
+    return (srr_tb_top.mode == MODE_LOCKSTEP && core == 0) ? 1 + StaggerCycles : 1;
+  endfunction
+
+  function automatic bit is_device_addr(input logic [31:0] addr);
+    return (addr & ~(DeviceSize - 1)) == DeviceBase;
+  endfunction
+
+  function automatic void clear_monitor();
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      flag_queue[ctx].delete();
+      vp_cycles[ctx].delete();
+      discard_cycles[ctx].delete();
+      vp_restart_pc[ctx].delete();
+      last_flag[ctx] = 0;
+    end
+    for (int core = 0; core < NumCores; core++) begin
+      last_restart[core] = 0;
+      restarts[core] = 0;
+      abort_rises[core] = 0;
+      beats_seen[core] = 0;
+      restore_restarts[core] = 0;
+      finished_restores[core] = 0;
+    end
+    recoveries = 0;
+    worst_recovery = 0;
+    order_errors = 0;
+    device_aw_count = 0;
+    device_ar_count = 0;
+    device_ar_cycle = 0;
+    device_r_cycle = 0;
+    containment_flag = 0;
+    late_aw = 0;
+    aw_handshakes = 0;
+    wlast_handshakes = 0;
+    b_handshakes = 0;
+    track_records.delete();
+    track_event = 1'b0;
+    track_ignore = 1'b0;
+    ar_mismatch_cycle = 0;
+    device_load_commit_cycle = 0;
+    device_load_r_cycle = 0;
+  endfunction
+
+  // Start a case: monitors cleared, checks off
+  task automatic begin_case(input string what);
+    order_check = 1'b0;
+    order_check_lockstep_reads = 1'b0;
+    containment_armed = 1'b0;
+    track_enable = 1'b0;
+    ar_mismatch_armed = 1'b0;
+    steps_buffer = '0;
+    clear_monitor();
+    note(what);
+  endtask
+
+  // Every flag has been followed by a restart within the budget, or by an escalation
+  task automatic end_case(input string what, input int unsigned expected_recoveries);
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      check(flag_queue[ctx].size() == 0 || srr_tb_top.reset_request, $sformatf(
+            "%s: context %0d has %0d error flags with no restart", what, ctx,
+            flag_queue[ctx].size()));
+    end
+    check(recoveries >= expected_recoveries, $sformatf(
+          "%s: %0d recoveries measured, expected %0d", what, recoveries, expected_recoveries));
+    check(order_errors == 0, $sformatf("%s: %0d device ordering errors", what, order_errors));
+    note($sformatf(
+         "%s: %0d recoveries, worst %0d cycles from the latest error flag to the last restart",
+         what,
+         recoveries,
+         worst_recovery
+         ));
+  endtask
+
+  // Add an error flag found by a test (an AXI mismatch, for example)
+  function automatic void add_flag(input int ctx, input longint unsigned flag_cycle);
+    flag_queue[ctx].push_back(flag_cycle);
+  endfunction
+
+  // Recovery, restore and memory-port monitors, sampled at the rising edge like the model
+  always @(posedge srr_tb_top.clk) begin
+    longint unsigned now;
+    now = srr_tb_top.cycle;
+    if (!srr_tb_top.rst_n) begin
+      writes_outstanding = 0;
+      device_write_outstanding = 1'b0;
+      mem_aw_valid_q = 1'b0;
+      mem_aw_handshake_q = 1'b0;
+      abort_q = '0;
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        flag_queue[ctx].delete();
+      end
+    end else begin
+      srr_axi_req_t mem_req;
+      srr_axi_rsp_t mem_rsp;
+      bit aw_presented;
+      mem_req = srr_tb_top.mem_axi_req;
+      mem_rsp = srr_tb_top.mem_axi_rsp;
+
+      // Error flags of parity inputs
+      for (int core = 0; core < NumCores; core++) begin
+        if (srr_tb_top.dut_core_parity_error[core] && !srr_tb_top.reset_request) begin
+          longint unsigned flag_cycle;
+          flag_cycle = now + 64'(parity_delay(core));
+          flag_queue[context_of(core)].push_back(flag_cycle);
+          if (containment_armed && containment_flag == 0) begin
+            containment_flag = flag_cycle;
+          end
+        end
+      end
+
+      // Restore port: aborts, beats and restarts
+      for (int core = 0; core < NumCores; core++) begin
+        srr_restore_t restore;
+        restore = srr_tb_top.dut_core_restore[core];
+        if (restore.abort && !abort_q[core]) begin
+          abort_rises[core]++;
+        end
+        abort_q[core] = restore.abort;
+        if (restore.beat_valid) begin
+          if (restore.beat_index_a == 0 && beats_seen[core] != 0) begin
+            restore_restarts[core]++;
+          end
+          beats_seen[core]++;
+          restore_words[core][restore.beat_index_a] = restore.beat_value_a;
+          restore_words[core][restore.beat_index_b] = restore.beat_value_b;
+        end
+        if (restore.restart) begin
+          restarts[core]++;
+          last_restart[core] = now;
+          if (beats_seen[core] != 0) begin
+            finished_words[core] = restore_words[core];
+            finished_pc[core] = restore.restart_pc;
+            finished_restores[core]++;
+          end
+          beats_seen[core] = 0;
+          if (track_enable && core == track_core) begin
+            track_ignore = 1'b0;
+            track_records.delete();
+          end
+        end
+      end
+
+      // Recovery time from the latest flag to the restart of the last core of the context
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        int core;
+        core = last_core(ctx);
+        if (srr_tb_top.mode == MODE_LOCKSTEP && ctx == 1) begin
+          continue;
+        end
+        if (srr_tb_top.dut_core_restore[core].restart && flag_queue[ctx].size() != 0) begin
+          longint unsigned latest;
+          bit found;
+          found  = 1'b0;
+          latest = 0;
+          for (int index = flag_queue[ctx].size() - 1; index >= 0; index--) begin
+            if (flag_queue[ctx][index] <= now) begin
+              if (flag_queue[ctx][index] > latest) begin
+                latest = flag_queue[ctx][index];
+              end
+              found = 1'b1;
+              flag_queue[ctx].delete(index);
+            end
+          end
+          if (found) begin
+            int unsigned cycles;
+            cycles = int'(now - latest);
+            recoveries++;
+            last_flag[ctx] = latest;
+            if (cycles > worst_recovery) begin
+              worst_recovery = cycles;
+            end
+            $display("[%0d] recovery of context %0d: %0d cycles from the flag in cycle %0d", now,
+                     ctx, cycles, latest);
+            if (cycles > RecoveryBudget) begin
+              srr_tb_top.error($sformatf(
+                               "context %0d restarted %0d cycles after its latest error flag",
+                               ctx,
+                               cycles
+                               ));
+            end
+          end
+        end
+      end
+      if (srr_tb_top.reset_request) begin
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          flag_queue[ctx].delete();
+        end
+      end
+
+      // Epoch events and the restart PC that each VP creates
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (srr_tb_top.validate[ctx]) begin
+          vp_cycles[ctx].push_back(now);
+        end
+        if (srr_tb_top.discard[ctx]) begin
+          discard_cycles[ctx].push_back(now);
+        end
+      end
+
+      // Commit records of the tracked core and the VP-cycle commit
+      if (track_enable) begin
+        srr_commit_t record;
+        int ctx;
+        record = srr_tb_top.dut_core_commit[track_core];
+        ctx = context_of(track_core);
+        if (record.valid && !track_ignore) begin
+          track_records.push_back('{cycle: now, rd: record.rd, value: record.rd_value,
+                                  next_pc: record.next_pc});
+        end
+        if (srr_tb_top.discard[ctx]) begin
+          track_records.delete();
+        end else if (srr_tb_top.validate[ctx]) begin
+          int closing;
+          closing = 0;
+          while (closing < track_records.size() &&
+                 track_records[closing].cycle + 64'(track_bound) <= now) begin
+            closing++;
+          end
+          track_has_commit = 1'b0;
+          track_dirty = 1'b0;
+          if (closing > 0 && track_records[closing-1].cycle + 64'(track_bound) == now) begin
+            track_has_commit = 1'b1;
+            track_commit = track_records[closing-1];
+            for (int index = 0; index < closing - 1; index++) begin
+              if (track_records[index].rd == track_commit.rd) begin
+                track_dirty = 1'b1;
+              end
+            end
+          end
+          if (closing > 0) begin
+            vp_restart_pc[ctx].push_back(track_records[closing-1].next_pc);
+          end else begin
+            vp_restart_pc[ctx].push_back('0);
+          end
+          for (int index = 0; index < closing; index++) begin
+            void'(track_records.pop_front());
+          end
+          track_event = 1'b1;
+        end
+      end
+
+      // Lockstep: core 1's read address against core 0's two cycles earlier
+      if (ar_mismatch_armed && srr_tb_top.mode == MODE_LOCKSTEP) begin
+        srr_axi_req_t early;
+        srr_axi_req_t late;
+        early = core0_req_history[StaggerCycles-1];
+        late  = srr_tb_top.dut_core_axi_req[1];
+        if (ar_mismatch_cycle == 0 && (late.ar_valid != early.ar_valid ||
+                                       (late.ar_valid && late.ar.addr != early.ar.addr))) begin
+          ar_mismatch_cycle = now;
+          add_flag(0, now);
+        end
+      end
+      for (int index = StaggerCycles - 1; index > 0; index--) begin
+        core0_req_history[index] = core0_req_history[index-1];
+      end
+      core0_req_history[0] = srr_tb_top.dut_core_axi_req[0];
+
+      // Memory port: device write order and containment
+      aw_presented = mem_req.aw_valid && !(mem_aw_valid_q && !mem_aw_handshake_q);
+      if (aw_presented) begin
+        if (order_check && mem_req.aw.cache == AxiCacheDevice && writes_outstanding != 0) begin
+          order_errors++;
+          srr_tb_top.error($sformatf(
+                           "device write to %08x presented with %0d writes outstanding",
+                           mem_req.aw.addr,
+                           writes_outstanding
+                           ));
+        end
+        if (order_check && device_write_outstanding) begin
+          order_errors++;
+          srr_tb_top.error($sformatf(
+                           "write to %08x presented before the B of a device write",
+                           mem_req.aw.addr
+                           ));
+        end
+        if (containment_flag != 0 && now > containment_flag) begin
+          late_aw++;
+          srr_tb_top.error($sformatf(
+                           "AWVALID to %08x in cycle %0d, after the error flag in cycle %0d",
+                           mem_req.aw.addr,
+                           now,
+                           containment_flag
+                           ));
+        end
+      end
+      if (mem_req.ar_valid && mem_rsp.ar_ready && mem_req.ar.cache == AxiCacheDevice) begin
+        device_ar_count++;
+        device_ar_cycle = now;
+        if (order_check && order_check_lockstep_reads && writes_outstanding != 0) begin
+          order_errors++;
+          srr_tb_top.error($sformatf(
+                           "device read of %08x issued with %0d writes outstanding",
+                           mem_req.ar.addr,
+                           writes_outstanding
+                           ));
+        end
+      end
+      if (mem_rsp.r_valid && mem_req.r_ready && device_ar_cycle != 0 &&
+          device_r_cycle < device_ar_cycle) begin
+        device_r_cycle = now;
+      end
+      if (mem_req.aw_valid && mem_rsp.aw_ready) begin
+        aw_handshakes++;
+        writes_outstanding++;
+        if (mem_req.aw.cache == AxiCacheDevice) begin
+          device_write_outstanding = 1'b1;
+          device_aw_count++;
+        end
+      end
+      if (mem_req.w_valid && mem_rsp.w_ready && mem_req.w.last) begin
+        wlast_handshakes++;
+      end
+      if (mem_rsp.b_valid && mem_req.b_ready) begin
+        b_handshakes++;
+        if (writes_outstanding != 0) begin
+          writes_outstanding--;
+        end
+        if (writes_outstanding == 0) begin
+          device_write_outstanding = 1'b0;
+        end
+      end
+      mem_aw_valid_q = mem_req.aw_valid;
+      mem_aw_handshake_q = mem_req.aw_valid && mem_rsp.aw_ready;
+
+      // A FIFO push lands after the memory store before it and before the one after it
+      if (steps_buffer != 0 && srr_tb_top.device_valid && srr_tb_top.device_write &&
+          srr_tb_top.device_offset == PeriphFifo) begin
+        logic [31:0] data;
+        logic [31:0] step_base;
+        logic [31:0] first;
+        data = srr_tb_top.device_wdata;
+        first = (data >= 100) ? data - 100 : data;
+        step_base = steps_buffer + 16 * (32'(DeviceSteps) - first);
+        if (srr_tb_top.u_mem.read_word(step_base) != first ||
+            srr_tb_top.u_mem.read_word(step_base + 4) != 0) begin
+          order_errors++;
+          srr_tb_top.error($sformatf(
+                           "FIFO push of %0d meets memory words %0d and %0d around it",
+                           data,
+                           srr_tb_top.u_mem.read_word(step_base),
+                           srr_tb_top.u_mem.read_word(step_base + 4)
+                           ));
+        end
+      end
+    end
+  end
+
+  // Address of a symbol of a loaded program
+  function automatic logic [31:0] symbol_address(input string hex, input string name);
+    int fd;
+    logic [31:0] value;
+    string kind;
+    string symbol;
+    string base;
+    base = hex.substr(0, hex.len() - 5);
+    fd = $fopen({base, ".sym"}, "r");
+    if (fd == 0) begin
+      return '0;
+    end
+    while ($fscanf(
+        fd, "%h %s %s\n", value, kind, symbol
+    ) == 3) begin
+      if (symbol == name) begin
+        $fclose(fd);
+        return value;
+      end
+    end
+    $fclose(fd);
+    return '0;
+  endfunction
+
+  // Wait helpers
+  task automatic wait_restart(input int ctx, input int unsigned limit, output bit restarted);
+    int core;
+    int unsigned count;
+    int unsigned waited;
+    core = last_core(ctx);
+    count = restarts[core];
+    waited = 0;
+    restarted = 1'b0;
+    while (waited < limit) begin
+      @(negedge srr_tb_top.clk);
+      if (restarts[core] != count) begin
+        restarted = 1'b1;
+        return;
+      end
+      if (srr_tb_top.reset_request) begin
+        return;
+      end
+      waited++;
+    end
+  endtask
+
+  task automatic wait_vp(input int ctx, input int unsigned limit, output bit seen);
+    int unsigned count;
+    int unsigned waited;
+    count = vp_cycles[ctx].size();
+    waited = 0;
+    seen = 1'b0;
+    while (waited < limit) begin
+      @(negedge srr_tb_top.clk);
+      if (vp_cycles[ctx].size() != count) begin
+        seen = 1'b1;
+        return;
+      end
+      waited++;
+    end
+  endtask
+
+  task automatic wait_escalation(input int unsigned limit, output bit escalated);
+    int unsigned waited;
+    waited = 0;
+    while (!srr_tb_top.reset_request && waited < limit) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+    end
+    escalated = srr_tb_top.reset_request;
+  endtask
+
+  // Raise a parity input now; call at a falling edge. Returns the cycle of its flag.
+  task automatic parity_now(input int core, output longint unsigned flag_cycle);
+    flag_cycle = srr_tb_top.cycle + 1 + 64'(parity_delay(core));
+    srr_tb_top.u_tests.raise_parity_now(core);
+  endtask
+
+  task automatic read_register(input logic [11:0] addr, output logic [31:0] value);
+    srr_tb_top.reg_read(addr, value);
+  endtask
+
+  task automatic clear_error_log();
+    srr_tb_top.reg_write(RegErrInfo, ErrInfoValid);
+  endtask
+
+  // Check the state an escalation must leave, and that it holds
+  task automatic check_escalated(input string what, input logic [31:0] cause);
+    logic [31:0] info;
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    read_register(RegErrInfo, info);
+    read_register(RegStatus, status);
+    read_register(RegIrqStatus, irq_status);
+    check(srr_tb_top.reset_request, $sformatf("%s: no reset request", what));
+    check(srr_tb_top.irq, $sformatf("%s: irq_o low after escalation", what));
+    check((status & StatusEscalated) != 0, $sformatf("%s: STATUS %08x", what, status));
+    check((irq_status & IrqEscalation) != 0, $sformatf("%s: IRQ_STATUS %08x", what, irq_status));
+    check(info[31] && info[3:0] == cause[3:0], $sformatf(
+          "%s: ERR_INFO %08x, expected cause %0d", what, info, cause));
+  endtask
+
+  // Sum of the rollback counters
+  task automatic rollbacks(output logic [31:0] total);
+    srr_tb_top.u_tests.read_rollbacks(total);
+  endtask
+
+  // Record VP cycles of one run, relative to the start
+  task automatic run_to_vp(input int ctx, input int unsigned count, output longint unsigned start,
+                           output bit reached);
+    int unsigned waited;
+    start = srr_tb_top.cycle;
+    waited = 0;
+    reached = 1'b0;
+    while (waited < WaitLimit) begin
+      @(negedge srr_tb_top.clk);
+      if (vp_cycles[ctx].size() >= count) begin
+        reached = 1'b1;
+        return;
+      end
+      waited++;
+    end
+  endtask
+
+  // An error flagged in the cycle of a VP wins: no VP, the epoch is discarded
+  task automatic test_vp_error();
+    string programs[4] = '{"t_spin", "sort", "sort", "t_spin"};
+    srr_mode_e modes[4] = '{MODE_LOCKSTEP, MODE_LOCKSTEP, MODE_SPLIT, MODE_SPLIT};
+    int cores[4] = '{0, 1, 0, 1};
+    for (int variant = 0; variant < 4; variant++) begin
+      longint unsigned reference[$];
+      logic [31:0] reference_pc[$];
+      longint unsigned start;
+      longint unsigned target;
+      longint unsigned flag_cycle;
+      int unsigned chosen;
+      int ctx;
+      bit reached;
+      bit restarted;
+      string what;
+      what = $sformatf("vp_error: %s mode, %s, parity on core%0d", mode_name(modes[variant]),
+                       programs[variant], cores[variant]);
+      ctx = (modes[variant] == MODE_SPLIT) ? cores[variant] : 0;
+      chosen = 6;
+
+      // First run: find the cycle of the sixth VP
+      begin_case({what, ", reference run"});
+      srr_tb_top.u_tests.prepare(modes[variant], programs[variant], programs[variant], 16);
+      srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
+      track_enable = 1'b1;
+      track_core = (modes[variant] == MODE_SPLIT) ? cores[variant] : 1;
+      track_bound = 1;
+      srr_tb_top.boot();
+      run_to_vp(ctx, chosen, start, reached);
+      check(reached, {what, ": too few VPs in the reference run"});
+      if (!reached) begin
+        continue;
+      end
+      reference = vp_cycles[ctx];
+      reference_pc = vp_restart_pc[ctx];
+      target = reference[chosen-1] - start;
+
+      // Second run: the same, with a parity error flagged in the cycle of that VP
+      begin_case({what, ", run with the error"});
+      srr_tb_top.u_tests.prepare(modes[variant], programs[variant], programs[variant], 16);
+      srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
+      track_enable = 1'b1;
+      track_core = (modes[variant] == MODE_SPLIT) ? cores[variant] : 1;
+      track_bound = 1;
+      srr_tb_top.boot();
+      start = srr_tb_top.cycle;
+      while (srr_tb_top.cycle + 1 + 64'(parity_delay(cores[variant])) < start + target) begin
+        @(negedge srr_tb_top.clk);
+      end
+      parity_now(cores[variant], flag_cycle);
+      check(flag_cycle == start + target, $sformatf(
+            "%s: flag in cycle %0d, VP of the reference run in %0d", what, flag_cycle,
+            start + target));
+      wait_restart(ctx, 400, restarted);
+      check(restarted, {what, ": no restart after the error"});
+
+      // Same VPs before the flag as in the reference run, none in the flag cycle
+      for (int index = 0; index < int'(chosen) - 1; index++) begin
+        check(index < vp_cycles[ctx].size() && vp_cycles[ctx][index] - start ==
+              reference[index] - (reference[chosen-1] - target), $sformatf(
+              "%s: VP %0d of the two runs differ, the case was not reached", what, index));
+      end
+      foreach (vp_cycles[ctx][index]) begin
+        check(vp_cycles[ctx][index] != flag_cycle, $sformatf(
+              "%s: VP taken in the cycle of the error flag %0d", what, flag_cycle));
+      end
+      check(discard_cycles[ctx].size() == 1 && discard_cycles[ctx][0] >= flag_cycle,
+            $sformatf("%s: %0d discards, the first in cycle %0d", what, discard_cycles[ctx].size(),
+                      discard_cycles[ctx].size() != 0 ? discard_cycles[ctx][0] : 0));
+
+      // The restart PC is that of the VP before, because nothing of the lost VP was merged
+      if (reference_pc[chosen-1] != reference_pc[chosen-2]) begin
+        check(finished_pc[last_core(ctx)] == reference_pc[chosen-2], $sformatf(
+              "%s: restart at %08x, VP %0d left %08x and the lost VP would leave %08x", what,
+              finished_pc[last_core(ctx)], chosen - 1, reference_pc[chosen-2],
+              reference_pc[chosen-1]));
+      end
+      track_enable = 1'b0;
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 1);
+    end
+  endtask
+
+  // An error during a restore starts the beats again; the bound runs from the latest flag
+  task automatic test_restore_restart();
+    srr_mode_e modes[7] = '{
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_SPLIT,
+        MODE_SPLIT
+    };
+    int victims[7] = '{1, 1, 1, 1, 0, 0, 0};
+    int unsigned offsets[7] = '{2, 9, 15, 16, 15, 2, 15};
+    for (int variant = 0; variant < 7; variant++) begin
+      longint unsigned first_beat;
+      longint unsigned first_flag;
+      longint unsigned second_flag;
+      int unsigned waited;
+      bit restarted;
+      logic [31:0] earlier;
+      logic [31:0] later;
+      string what;
+      what = $sformatf(
+          "restore_restart: %s mode, second error on core%0d flagged %0d cycles after beat 0",
+          mode_name(modes[variant]), victims[variant], offsets[variant]);
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(modes[variant], "sort", "crc", 256);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(1500);
+      rollbacks(earlier);
+
+      // First error, then wait for beat 0 toward core 0
+      @(negedge srr_tb_top.clk);
+      parity_now(0, first_flag);
+      waited = 0;
+      while (!srr_tb_top.dut_core_restore[0].beat_valid && waited < 200) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+      end
+      first_beat = srr_tb_top.cycle;
+      check(srr_tb_top.dut_core_restore[0].beat_valid &&
+            srr_tb_top.dut_core_restore[0].beat_index_a == 0, {what, ": no restore beat 0"});
+
+      // Second error flagged the chosen number of cycles after beat 0
+      while (srr_tb_top.cycle + 1 + 64'(parity_delay(victims[variant])) <
+             first_beat + 64'(offsets[variant])) begin
+        @(negedge srr_tb_top.clk);
+      end
+      parity_now(victims[variant], second_flag);
+      wait_restart(0, 200, restarted);
+      check(restarted, {what, ": no restart"});
+      check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+      check(last_flag[0] == second_flag, $sformatf(
+            "%s: recovery measured from cycle %0d, second flag in %0d", what, last_flag[0],
+            second_flag));
+
+      // Both cores halted when the second error came: beats again, no new abort
+      if (offsets[variant] < RestoreBeats) begin
+        for (int core = 0; core < NumCores; core++) begin
+          if (modes[variant] == MODE_SPLIT && core != 0) begin
+            continue;
+          end
+          check(restore_restarts[core] >= 1, $sformatf(
+                "%s: the beats to core%0d did not start again", what, core));
+          check(abort_rises[core] == 1, $sformatf(
+                "%s: %0d aborts toward core%0d", what, abort_rises[core], core));
+        end
+      end
+      srr_tb_top.u_tests.finish_program();
+      rollbacks(later);
+      check(later - earlier == 1, $sformatf("%s: %0d rollbacks counted, expected 1", what,
+                                           later - earlier));
+      end_case(what, 1);
+    end
+  endtask
+
+  // A core held at AWVALID by a full journal, memory stalled, then an error
+  task automatic test_full_journal_error();
+    for (int mode = 0; mode < 2; mode++) begin
+      int unsigned held;
+      int unsigned waited;
+      longint unsigned flag_cycle;
+      longint unsigned accepted;
+      bit restarted;
+      string what;
+      what = $sformatf("full_journal_error: %s mode", mode_name(srr_mode_e'(mode)));
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_fill", "t_fill", 256);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(300);
+      srr_tb_top.u_mem.set_ready_percent(0);
+
+      // Wait until core 0 has held a store at AWREADY for 20 cycles
+      held = 0;
+      waited = 0;
+      while (held < 20 && waited < 20000) begin
+        @(negedge srr_tb_top.clk);
+        if (srr_tb_top.dut_core_axi_req[0].aw_valid && !srr_tb_top.dut_core_axi_rsp[0].aw_ready)
+            begin
+          held++;
+        end else begin
+          held = 0;
+        end
+        waited++;
+      end
+      check(held >= 20, {what, ": core 0 never held at AWREADY"});
+      parity_now(0, flag_cycle);
+
+      // The held store is taken and answered before the restart, with memory still stalled
+      accepted = 0;
+      waited = 0;
+      while (waited < 200 && restarts[last_core(0)] == 1) begin
+        @(negedge srr_tb_top.clk);
+        #1ns;
+        if (accepted == 0 && srr_tb_top.dut_core_axi_req[0].aw_valid &&
+            srr_tb_top.dut_core_axi_rsp[0].aw_ready) begin
+          accepted = srr_tb_top.cycle;
+        end
+        waited++;
+      end
+      check(restarts[last_core(0)] == 2, {what, ": no restart with memory stalled"});
+      check(accepted != 0, {what, ": the held store was not accepted during the recovery"});
+      note($sformatf("%s: held store accepted in cycle %0d, flag in cycle %0d", what, accepted,
+                     flag_cycle));
+      srr_tb_top.wait_cycles(200);
+      srr_tb_top.u_mem.set_ready_percent(70);
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 1);
+    end
+  endtask
+
+  // Rollback to a VP whose cycle carried a register write, the register dirty or clean before
+  task automatic test_vp_register_write();
+    for (int mode = 0; mode < 2; mode++) begin
+      int unsigned dirty_cases;
+      int unsigned clean_cases;
+      int unsigned skip;
+      int core;
+      int unsigned waited;
+      string what;
+      what = $sformatf("vp_register_write: %s mode", mode_name(srr_mode_e'(mode)));
+      begin_case(what);
+      core = (srr_mode_e'(mode) == MODE_SPLIT) ? 0 : 1;
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_regwrite", "t_regwrite", 16);
+      track_enable = 1'b1;
+      track_core = core;
+      track_bound = 1;
+      srr_tb_top.boot();
+      dirty_cases = 0;
+      clean_cases = 0;
+      skip = 4;
+      waited = 0;
+      while ((dirty_cases < 3 || clean_cases < 3) && waited < 100000 &&
+             !srr_tb_top.reset_request) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        if (!track_event) begin
+          continue;
+        end
+        track_event = 1'b0;
+        if (skip != 0) begin
+          skip--;
+          continue;
+        end
+        if (track_has_commit && track_commit.rd != 0 &&
+            ((track_dirty && dirty_cases < 3) || (!track_dirty && clean_cases < 3))) begin
+          record_t expected;
+          bit dirty;
+          longint unsigned flag_cycle;
+          bit restarted;
+          int unsigned earlier;
+          expected = track_commit;
+          dirty = track_dirty;
+          earlier = finished_restores[core];
+          track_ignore = 1'b1;
+          parity_now(core, flag_cycle);
+          wait_restart(context_of(core), 200, restarted);
+          check(restarted && finished_restores[core] == earlier + 1, $sformatf(
+                "%s: no restore after the error in cycle %0d", what, flag_cycle));
+          check(finished_words[core][expected.rd] == expected.value, $sformatf(
+                "%s: x%0d (%s before the VP) restored as %08x, the VP-cycle commit wrote %08x",
+                what, expected.rd, dirty ? "dirty" : "clean", finished_words[core][expected.rd],
+                expected.value));
+          check(finished_pc[core] == expected.next_pc, $sformatf(
+                "%s: restart at %08x, the VP-cycle commit has next PC %08x", what,
+                finished_pc[core], expected.next_pc));
+          if (dirty) begin
+            dirty_cases++;
+          end else begin
+            clean_cases++;
+          end
+          skip = 3;
+          track_event = 1'b0;
+        end
+      end
+      note($sformatf("%s: %0d rollbacks to a VP that wrote a dirty register, %0d to a clean one",
+                     what, dirty_cases, clean_cases));
+      check(dirty_cases == 3 && clean_cases == 3, {what, ": not every case was reached"});
+      track_enable = 1'b0;
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 6);
+    end
+  endtask
+
+  // Escalation with writes in flight: no AWVALID after the flag, presented writes complete
+  task automatic test_containment();
+    for (int mode = 0; mode < 2; mode++) begin
+      int unsigned waited;
+      longint unsigned flag_cycle;
+      longint unsigned beats;
+      bit escalated;
+      string what;
+      what = $sformatf("containment: %s mode, RETRY_LIMIT 0", mode_name(srr_mode_e'(mode)));
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_fill", "t_fill", 256);
+      srr_tb_top.u_mem.set_write_latency(60);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.reg_write(RegRetryLimit, 32'd0);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(300);
+
+      // Inject with writes outstanding and a new write presented
+      waited = 0;
+      while (!(writes_outstanding >= 4 && srr_tb_top.mem_axi_req.aw_valid) && waited < 20000) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+      end
+      check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
+      containment_armed = 1'b1;
+      parity_now(0, flag_cycle);
+      note($sformatf("%s: error flag in cycle %0d with %0d writes outstanding", what, flag_cycle,
+                     writes_outstanding));
+      wait_escalation(200, escalated);
+      check(escalated, {what, ": no escalation"});
+
+      // Presented writes complete; nothing new is presented; the request holds
+      srr_tb_top.wait_cycles(2000);
+      check(containment_flag == flag_cycle, $sformatf(
+            "%s: flag seen in cycle %0d", what, containment_flag));
+      check(late_aw == 0, $sformatf("%s: %0d writes presented after the flag", what, late_aw));
+      check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes, $sformatf(
+            "%s: %0d AW, %0d last W and %0d B handshakes", what, aw_handshakes,
+            wlast_handshakes, b_handshakes));
+      check(srr_tb_top.u_mem.write_side_idle(), {what, ": memory write side not idle"});
+      check(restarts[0] == 1 && restarts[1] == 1, $sformatf("%s: a core restarted after the escalation (%0d, %0d restarts)", what,
+                      restarts[0], restarts[1]));
+      beats = srr_tb_top.u_mem.write_beats;
+      check_escalated(what, RetryLimitCause);
+      srr_tb_top.wait_cycles(500);
+      check(srr_tb_top.u_mem.write_beats == beats, {what, ": memory written after the escalation"});
+      check(srr_tb_top.reset_request && srr_tb_top.irq, {what, ": reset request or irq dropped"});
+      check(srr_tb_top.dut_core_restore[0].halt || srr_tb_top.dut_core_restore[0].abort ||
+            srr_tb_top.core_halted[0], {what, ": core 0 runs after the escalation"});
+
+      // A reset ends the request
+      srr_tb_top.reset();
+      check(!srr_tb_top.reset_request && !srr_tb_top.irq, {what, ": request held through reset"});
+      end_case(what, 0);
+    end
+  endtask
+
+  // An error after a CSR write and before its VP escalates; after the VP it rolls back
+  task automatic test_csr_window();
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        longint unsigned flag_cycle;
+        longint unsigned csr_cycle;
+        longint unsigned vp_cycle;
+        int unsigned waited;
+        int core;
+        bit escalated;
+        bit restarted;
+        bit expect_escalation;
+        string what;
+        core = 0;
+        what = $sformatf("csr_window: %s mode, parity %0d cycles after the CSR write retires",
+                         mode_name(srr_mode_e'(mode)), delay);
+        begin_case(what);
+        srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_system", "t_spin", 256);
+        srr_tb_top.boot();
+        srr_tb_top.u_tests.wait_system_issue(core, 400);
+        csr_cycle = srr_tb_top.cycle + 1;
+
+        // The CSR record is presented in csr_cycle; the parity input follows it by delay
+        repeat (delay) @(negedge srr_tb_top.clk);
+        parity_now(core, flag_cycle);
+
+        // Escalation is due unless a VP of the context came before the flag
+        waited = 0;
+        while (srr_tb_top.cycle < flag_cycle + 1 && waited < 100) begin
+          @(negedge srr_tb_top.clk);
+          waited++;
+        end
+        vp_cycle = 0;
+        foreach (vp_cycles[0][index]) begin
+          if (vp_cycles[0][index] > csr_cycle && vp_cycle == 0) begin
+            vp_cycle = vp_cycles[0][index];
+          end
+        end
+        expect_escalation = (vp_cycle == 0 || vp_cycle >= flag_cycle);
+        note($sformatf("%s: CSR record in cycle %0d, VP in cycle %0d, flag in cycle %0d", what,
+                       csr_cycle, vp_cycle, flag_cycle));
+        if (expect_escalation) begin
+          wait_escalation(200, escalated);
+          check(escalated, {what, ": no escalation for an error inside the window"});
+          if (escalated) begin
+            check_escalated(what, SystemWindowCause);
+          end
+        end else begin
+          wait_restart(0, 200, restarted);
+          check(restarted && !srr_tb_top.reset_request, {
+                what, ": no rollback for an error after the VP"});
+          srr_tb_top.u_tests.finish_program();
+        end
+        end_case(what, expect_escalation ? 0 : 1);
+        srr_tb_top.reset();
+      end
+    end
+  endtask
+
+  // RETRY_LIMIT rollbacks of one epoch pass, the next error escalates; a VP starts a new count
+  task automatic test_retry_limit();
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int limit = 0; limit < 3; limit++) begin
+        longint unsigned flag_cycle;
+        bit restarted;
+        bit escalated;
+        bit seen;
+        int unsigned vps;
+        logic [31:0] count;
+        string what;
+        what = $sformatf("retry_limit: %s mode, RETRY_LIMIT %0d", mode_name(srr_mode_e'(mode)),
+                         limit);
+        begin_case(what);
+        srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", 1024);
+        srr_tb_top.reg_write(RegRetryLimit, 32'(limit));
+        srr_tb_top.boot();
+        wait_vp(0, 5000, seen);
+        check(seen, {what, ": no first VP"});
+        srr_tb_top.wait_cycles(20);
+        vps = vp_cycles[0].size();
+
+        // limit rollbacks of the same epoch, each injected right after the restart
+        for (int attempt = 0; attempt < limit; attempt++) begin
+          @(negedge srr_tb_top.clk);
+          parity_now(0, flag_cycle);
+          wait_restart(0, 200, restarted);
+          check(restarted, $sformatf("%s: rollback %0d did not restart", what, attempt + 1));
+          srr_tb_top.wait_cycles(10);
+        end
+        check(vp_cycles[0].size() == vps, {what, ": a VP came between the errors"});
+        clear_error_log();
+        @(negedge srr_tb_top.clk);
+        parity_now(0, flag_cycle);
+        wait_escalation(200, escalated);
+        check(escalated, {what, ": the error past the limit did not escalate"});
+        if (escalated) begin
+          check_escalated(what, RetryLimitCause);
+        end
+        read_register(RollbackParity, count);
+        check(count == 32'(limit), $sformatf("%s: CNT_RB_PARITY %0d", what, count));
+        end_case(what, limit);
+        srr_tb_top.reset();
+      end
+
+      // With limit 1 a VP between two errors starts a new count
+      begin
+        longint unsigned flag_cycle;
+        bit restarted;
+        bit seen;
+        string what;
+        what = $sformatf("retry_limit: %s mode, RETRY_LIMIT 1, VP between two errors",
+                         mode_name(srr_mode_e'(mode)));
+        begin_case(what);
+        srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", 64);
+        srr_tb_top.reg_write(RegRetryLimit, 32'd1);
+        srr_tb_top.boot();
+        for (int attempt = 0; attempt < 4; attempt++) begin
+          wait_vp(0, 5000, seen);
+          srr_tb_top.wait_cycles(5);
+          @(negedge srr_tb_top.clk);
+          parity_now(0, flag_cycle);
+          wait_restart(0, 200, restarted);
+          check(restarted, $sformatf("%s: rollback %0d did not restart", what, attempt + 1));
+        end
+        srr_tb_top.u_tests.finish_program();
+        end_case(what, 4);
+      end
+    end
+  endtask
+
+  // Split mode: one context rolls back while the other keeps running and draining
+  task automatic test_split_rollback_drain();
+    for (int victim = 0; victim < 2; victim++) begin
+      int other;
+      string what;
+      other = 1 - victim;
+      what  = $sformatf("split_rollback_drain: core%0d rolls back, core%0d drains", victim, other);
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(MODE_SPLIT, victim == 0 ? "sort" : "t_fill",
+                                 victim == 0 ? "t_fill" : "sort", 256);
+      srr_tb_top.u_mem.set_write_latency(40);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(600);
+      for (int attempt = 0; attempt < 5; attempt++) begin
+        longint unsigned flag_cycle;
+        longint unsigned other_commits;
+        longint unsigned other_beats;
+        int unsigned other_discards;
+        int unsigned other_aborts;
+        bit restarted;
+        if ((srr_tb_top.at_halt & 2'b11) != 0) begin
+          break;
+        end
+        other_commits = srr_tb_top.commits[other];
+        other_beats = srr_tb_top.u_mem.write_beats;
+        other_discards = discard_cycles[other].size();
+        other_aborts = abort_rises[other];
+        @(negedge srr_tb_top.clk);
+        parity_now(victim, flag_cycle);
+        wait_restart(victim, 200, restarted);
+        check(restarted, $sformatf("%s: no restart after error %0d", what, attempt));
+        check(discard_cycles[other].size() == other_discards && abort_rises[other] == other_aborts,
+              $sformatf("%s: context %0d was disturbed", what, other));
+        check(srr_tb_top.commits[other] > other_commits || srr_tb_top.at_halt[other], $sformatf(
+              "%s: core%0d retired nothing during the recovery", what, other));
+        check(srr_tb_top.u_mem.write_beats > other_beats, {
+              what, ": no write drained during the recovery"});
+        srr_tb_top.wait_cycles(700);
+      end
+      srr_tb_top.u_mem.set_ready_percent(70);
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 1);
+    end
+  endtask
+
+  // Lockstep: core 0 reads a wrong address; core 1's request compare catches it
+  task automatic test_lockstep_load_address();
+    int unsigned caught;
+    logic [31:0] earlier;
+    logic [31:0] later;
+    string what;
+    what = "lockstep_load_address: sort, a base register of core 0 flipped before a load";
+    begin_case(what);
+    srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "sort", "", 256);
+    srr_tb_top.boot();
+    srr_tb_top.wait_cycles(800);
+    read_register(RollbackAxi, earlier);
+    caught = 0;
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      int unsigned waited;
+      logic [31:0] info;
+      logic [31:0] next_insn;
+      logic [4:0] base;
+      bit found;
+      bit restarted;
+      if (srr_tb_top.at_halt[0]) begin
+        break;
+      end
+      clear_error_log();
+      ar_mismatch_cycle = 0;
+      ar_mismatch_armed = 1'b1;
+
+      // Flip the base register as the instruction before a load retires
+      found  = 1'b0;
+      waited = 0;
+      while (!found && waited < 20000) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        if (srr_tb_top.u_core0.retire && !srr_tb_top.u_core0.halted_q &&
+            !srr_tb_top.dut_core_restore[0].abort && !srr_tb_top.dut_core_restore[0].halt) begin
+          next_insn = srr_tb_top.u_core0.fetch(srr_tb_top.u_core0.retire_record.next_pc);
+          base = next_insn[19:15];
+          if (next_insn[6:0] == LoadOpcode && base != 0 &&
+              base != srr_tb_top.u_core0.retire_record.rd) begin
+            srr_tb_top.u_core0.flip_register(int'(base), 2);
+            found = 1'b1;
+          end
+        end
+      end
+      check(found, {what, ": no load found"});
+      wait_restart(0, 300, restarted);
+      ar_mismatch_armed = 1'b0;
+      check(restarted, {what, ": no rollback after the wrong load address"});
+      check(ar_mismatch_cycle != 0, {what, ": core 1 never presented a different read"});
+      read_register(RegErrInfo, info);
+      check(info[31] && info[3:0] == AxiMismatchCause[3:0], $sformatf(
+            "%s: ERR_INFO %08x, expected an AXI mismatch", what, info));
+      if (restarted) begin
+        caught++;
+      end
+      srr_tb_top.wait_cycles(600);
+    end
+    srr_tb_top.u_tests.finish_program();
+    read_register(RollbackAxi, later);
+    check(later - earlier == caught, $sformatf("%s: CNT_RB_AXI rose by %0d for %0d errors", what,
+                                              later - earlier, caught));
+    end_case(what, caught);
+  endtask
+
+  // Device protocol: the steps at which a rollback is injected
+  typedef enum int {
+    STEP_NONE,
+    STEP_BEFORE_ISSUE,
+    STEP_READ_OUTSTANDING,
+    STEP_AFTER_RESPONSE,
+    STEP_AFTER_COMMIT,
+    STEP_FORCED_VP,
+    STEP_SECOND_STORE
+  } device_step_e;
+
+  function automatic string step_name(input device_step_e step);
+    case (step)
+      STEP_BEFORE_ISSUE: return "before the read issues";
+      STEP_READ_OUTSTANDING: return "with the read outstanding, slower than the restart";
+      STEP_AFTER_RESPONSE: return "after the response, before the commit";
+      STEP_AFTER_COMMIT: return "after the commit, before the VP";
+      STEP_FORCED_VP: return "after the commit, with a forced VP between issue and commit";
+      STEP_SECOND_STORE: return "while the second device store is held";
+      default: return "with no error";
+    endcase
+  endfunction
+
+  // Wait for the chosen step of the third device load of core c and inject there
+  task automatic inject_at_step(input device_step_e step, input int core, input string what,
+                                output int unsigned injected);
+    int unsigned waited;
+    longint unsigned flag_cycle;
+    longint unsigned issue_cycle;
+    int unsigned vps_at_issue;
+    srr_axi_req_t request;
+    srr_axi_rsp_t response;
+    bit ar_pending;
+    injected = 0;
+    waited = 0;
+    ar_pending = 1'b0;
+    while (waited < WaitLimit) begin
+      @(negedge srr_tb_top.clk);
+      #1ns;
+      waited++;
+      request  = srr_tb_top.dut_core_axi_req[core];
+      response = srr_tb_top.dut_core_axi_rsp[core];
+      case (step)
+        STEP_BEFORE_ISSUE: begin
+          // The third device load is at the port and its read has not issued
+          if (request.ar_valid && is_device_addr(request.ar.addr) && device_ar_count == 2) begin
+            parity_now(core, flag_cycle);
+            injected = 1;
+            repeat (1 + parity_delay(core)) @(negedge srr_tb_top.clk);
+            check(device_ar_count == 2, {what, ": the device read issued before the flag"});
+            return;
+          end
+        end
+        STEP_SECOND_STORE: begin
+          // The second push of the third step is at the port
+          if (request.aw_valid && is_device_addr(request.aw.addr) &&
+              request.w.data == 32'(DeviceSteps - 2 + 100)) begin
+            parity_now(core, flag_cycle);
+            injected = 1;
+            return;
+          end
+        end
+        default: begin
+          // Steps of the device read on the memory port
+          if (device_ar_count == 3 && !ar_pending) begin
+            ar_pending = 1'b1;
+            issue_cycle = device_ar_cycle;
+            vps_at_issue = vp_cycles[context_of(core)].size();
+            if (step == STEP_READ_OUTSTANDING) begin
+              parity_now(core, flag_cycle);
+              check(device_r_cycle < issue_cycle, {what, ": the device answered too early"});
+              injected = 1;
+              return;
+            end
+            if (step == STEP_FORCED_VP) begin
+              srr_tb_top.reg_write(RegCommand, CommandForceVp);
+            end
+          end
+          if (ar_pending && step == STEP_AFTER_RESPONSE && device_r_cycle > issue_cycle) begin
+            parity_now(core, flag_cycle);
+            injected = 1;
+            return;
+          end
+          if (ar_pending && (step == STEP_AFTER_COMMIT || step == STEP_FORCED_VP) &&
+              srr_tb_top.dut_core_commit[core].valid &&
+              srr_tb_top.dut_core_commit[core].insn[6:0] == LoadOpcode &&
+              device_r_cycle > issue_cycle) begin
+            if (step == STEP_FORCED_VP) begin
+              check(vp_cycles[context_of(core)].size() > vps_at_issue, {
+                    what, ": no VP between the issue and the commit of the device load"});
+            end
+            parity_now(core, flag_cycle);
+            injected = 1;
+            return;
+          end
+        end
+      endcase
+    end
+    srr_tb_top.error({what, ": the step was never reached"});
+  endtask
+
+  // Device loads and stores happen once and in order whatever the rollback step
+  task automatic test_device_step(input device_step_e step);
+    for (int mode = 0; mode < 2; mode++) begin
+      int unsigned injected;
+      logic [31:0] total;
+      logic [31:0] buffer;
+      int unsigned size;
+      int unsigned pushes;
+      int unsigned sequence_reads;
+      bit restarted;
+      string what;
+      what = $sformatf("device %s: %s mode", step_name(step), mode_name(srr_mode_e'(mode)));
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_devsteps", "t_spin", 256);
+      if (step == STEP_READ_OUTSTANDING || step == STEP_FORCED_VP) begin
+        srr_tb_top.u_mem.set_read_latency(80, 80);
+      end
+      srr_tb_top.u_periph.clear_counters();
+      order_check = 1'b1;
+      order_check_lockstep_reads = (srr_mode_e'(mode) == MODE_LOCKSTEP);
+      steps_buffer = symbol_address(srr_tb_top.program_file[0], "steps_buffer");
+      check(steps_buffer != 0, {what, ": no steps_buffer symbol"});
+      srr_tb_top.boot();
+      injected = 0;
+      if (step != STEP_NONE) begin
+        inject_at_step(step, 0, what, injected);
+        wait_restart(0, 300, restarted);
+        check(restarted, {what, ": no restart after the error"});
+      end
+      fork
+        srr_tb_top.wait_halt();
+        begin
+          wait (srr_tb_top.reset_request);
+          srr_tb_top.error({what, ": the block escalated"});
+        end
+      join_any
+      disable fork;
+      if (srr_tb_top.reset_request) begin
+        end_case(what, 0);
+        continue;
+      end
+      srr_tb_top.quiesce();
+
+      // Side effects exactly once, in program order
+      total = srr_tb_top.u_core0.get_register(10);
+      check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
+            "%s: sum of SEQUENCE reads %0d, expected %0d", what, total,
+            DeviceSteps * (DeviceSteps + 1) / 2));
+      pushes = 0;
+      sequence_reads = 0;
+      size = srr_tb_top.u_periph.log_size();
+      for (int index = 0; index < int'(size); index++) begin
+        logic write;
+        logic [11:0] offset;
+        logic [31:0] data;
+        int unsigned step_index;
+        srr_tb_top.u_periph.log_entry(index, write, offset, data);
+        step_index = index / 3;
+        if (index % 3 == 0) begin
+          check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index), $sformatf(
+                "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
+        end else if (index % 3 == 1) begin
+          check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index + 100),
+                $sformatf("%s: access %0d is write %0d to %03x of %0d", what, index, write,
+                          offset, data));
+        end else begin
+          check(!write && offset == PeriphSequence && data == 32'(step_index + 1), $sformatf(
+                "%s: access %0d is write %0d to %03x returning %0d", what, index, write, offset,
+                data));
+        end
+        if (write) begin
+          pushes++;
+        end else begin
+          sequence_reads++;
+        end
+      end
+      check(size == 3 * DeviceSteps, $sformatf("%s: %0d device accesses, expected %0d", what, size,
+                                               3 * DeviceSteps));
+      check(srr_tb_top.u_periph.fifo_pushes == 64'(2 * DeviceSteps) &&
+            srr_tb_top.u_periph.reads == 64'(DeviceSteps), $sformatf("%s: %0d FIFO pushes and %0d reads", what,
+                                   srr_tb_top.u_periph.fifo_pushes, srr_tb_top.u_periph.reads));
+
+      // Memory stores around the device accesses
+      for (int index = 0; index < int'(DeviceSteps); index++) begin
+        logic [31:0] expected_sum;
+        buffer = steps_buffer;
+        expected_sum = 32'((index + 1) * (index + 2) / 2);
+        check(srr_tb_top.u_mem.read_word(buffer + 16 * index) == 32'(DeviceSteps - index) &&
+              srr_tb_top.u_mem.read_word(buffer + 16 * index + 4) ==
+              32'(DeviceSteps - index + 100) &&
+              srr_tb_top.u_mem.read_word(buffer + 16 * index + 8) == expected_sum, $sformatf(
+              "%s: memory of step %0d holds %0d %0d %0d", what, index,
+              srr_tb_top.u_mem.read_word(buffer + 16 * index),
+              srr_tb_top.u_mem.read_word(buffer + 16 * index + 4),
+              srr_tb_top.u_mem.read_word(buffer + 16 * index + 8)));
+      end
+      end_case(what, injected);
+    end
+  endtask
+
+  // Mode change in both directions under traffic, with an error during the handshake
+  task automatic drain_resume(input srr_mode_e mode, input bit with_error, input string what);
+    longint unsigned flag_cycle;
+    bit restarted;
+    // The parity input rises in the cycle after the DRAIN write, while core 0 still runs
+    fork
+      srr_tb_top.reg_write(RegCommand, CommandDrain);
+      if (with_error) begin
+        @(negedge srr_tb_top.clk);
+        while (!(srr_tb_top.apb_req.psel && srr_tb_top.apb_req.penable)) begin
+          @(negedge srr_tb_top.clk);
+        end
+        parity_now(0, flag_cycle);
+      end
+    join
+    if (with_error) begin
+      wait_restart(0, 200, restarted);
+      check(restarted, {what, ": no restart after the error during the drain handshake"});
+    end
+    srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
+    srr_tb_top.u_tests.expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {
+                                       what, ": journal empty"});
+    srr_tb_top.reg_write(RegCtrl, (mode == MODE_SPLIT) ? CtrlMode : 32'h0);
+
+    // Core 1 runs core 0's program from here; its golden state is the same
+    if (mode == MODE_SPLIT) begin
+      string base;
+      base = srr_tb_top.program_file[0];
+      base = base.substr(0, base.len() - 5);
+      srr_tb_top.read_symbols(1, {base, ".sym"});
+      srr_tb_top.read_golden(1, {base, ".golden"});
+      srr_tb_top.program_file[1]   = srr_tb_top.program_file[0];
+      srr_tb_top.program_loaded[1] = 1'b1;
+    end
+    srr_tb_top.mode = mode;
+    srr_tb_top.reg_write(RegCommand, CommandResume);
+    srr_tb_top.u_tests.wait_status(StatusDrained | StatusMode,
+                                   (mode == MODE_SPLIT) ? StatusMode : 32'h0, {what, ": resume"});
+    note($sformatf("%s: running in %s mode", what, mode_name(mode)));
+  endtask
+
+  task automatic test_drain_switch_error();
+    string what;
+    what = "drain_switch_error: t_switch, lockstep to split to lockstep, error in each handshake";
+    begin_case(what);
+    srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "t_switch", "", 256);
+    srr_tb_top.boot();
+    srr_tb_top.wait_cycles(3000);
+    drain_resume(MODE_SPLIT, 1'b1, what);
+    srr_tb_top.wait_cycles(4000);
+    drain_resume(MODE_LOCKSTEP, 1'b1, what);
+    srr_tb_top.wait_cycles(3000);
+    drain_resume(MODE_SPLIT, 1'b0, what);
+    srr_tb_top.u_tests.finish_program();
+    end_case(what, 2);
+  endtask
+
+  // Drain while a device load waits at the port, then switch split to lockstep
+  task automatic test_drain_device_pending();
+    int unsigned waited;
+    logic [31:0] total;
+    bit seen;
+    string what;
+    what = "drain_device_pending: split, DRAIN while core 0's device load waits, then lockstep";
+    begin_case(what);
+    srr_tb_top.u_tests.prepare(MODE_SPLIT, "t_devsteps", "t_switch", 256);
+    srr_tb_top.u_periph.clear_counters();
+    order_check = 1'b1;
+    srr_tb_top.boot();
+
+    // The third device load of core 0, held at its port
+    seen = 1'b0;
+    waited = 0;
+    while (!seen && waited < WaitLimit) begin
+      @(negedge srr_tb_top.clk);
+      #1ns;
+      waited++;
+      if (device_ar_count == 2 && srr_tb_top.dut_core_axi_req[0].ar_valid &&
+          is_device_addr(srr_tb_top.dut_core_axi_req[0].ar.addr)) begin
+        seen = 1'b1;
+      end
+    end
+    check(seen, {what, ": no device load waiting"});
+    srr_tb_top.reg_write(RegCommand, CommandDrain);
+    srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
+    check(device_ar_count == 3, $sformatf("%s: %0d device reads when drained", what,
+                                          device_ar_count));
+    srr_tb_top.reg_write(RegCtrl, 32'h0);
+    srr_tb_top.mode = MODE_LOCKSTEP;
+    srr_tb_top.reg_write(RegCommand, CommandResume);
+    srr_tb_top.u_tests.wait_status(StatusDrained | StatusMode, 32'h0, {what, ": resume"});
+    srr_tb_top.wait_halt();
+    srr_tb_top.quiesce();
+    total = srr_tb_top.u_core0.get_register(10);
+    check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
+          "%s: sum of SEQUENCE reads %0d", what, total));
+    check(srr_tb_top.u_periph.fifo_pushes == 64'(2 * DeviceSteps) &&
+          srr_tb_top.u_periph.reads == 64'(DeviceSteps), $sformatf("%s: %0d FIFO pushes and %0d reads", what,
+                                 srr_tb_top.u_periph.fifo_pushes, srr_tb_top.u_periph.reads));
+    end_case(what, 0);
+  endtask
+
+  // Reset in mid-traffic, then every port used in the first cycle after reset
+  task automatic test_reset_first_cycle();
+    for (int mode = 0; mode < 2; mode++) begin
+      bit reset_done;
+      bit write_done;
+      bit read_last_error;
+      logic [1:0] write_resp;
+      logic [1:0] read_resp;
+      logic [31:0] read_data;
+      int unsigned read_beats;
+      bit pready;
+      logic [31:0] prdata;
+      logic pslverr;
+      longint unsigned writes_before;
+      longint unsigned device_before;
+      int unsigned ready_errors;
+      string what;
+      what = $sformatf("reset_first_cycle: %s mode", mode_name(srr_mode_e'(mode)));
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_devsteps", "t_fill", 256);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(1500 + 200 * mode);
+
+      // Reset with the drain and the device busy; every ready stays low until the first cycle
+      ready_errors = 0;
+      reset_done = 1'b0;
+      fork
+        begin
+          srr_tb_top.reset(4);
+          reset_done = 1'b1;
+        end
+        begin
+          @(negedge srr_tb_top.rst_n);
+          forever begin
+            @(posedge srr_tb_top.clk);
+            #1ns;
+            if (reset_done) begin
+              break;
+            end
+            for (int core = 0; core < NumCores; core++) begin
+              if (srr_tb_top.dut_core_axi_rsp[core].aw_ready ||
+                  srr_tb_top.dut_core_axi_rsp[core].w_ready ||
+                  srr_tb_top.dut_core_axi_rsp[core].ar_ready ||
+                  srr_tb_top.dut_core_axi_rsp[core].b_valid ||
+                  srr_tb_top.dut_core_axi_rsp[core].r_valid) begin
+                ready_errors++;
+              end
+            end
+            if (srr_tb_top.apb_rsp.pready || srr_tb_top.mem_axi_req.b_ready ||
+                srr_tb_top.mem_axi_req.r_ready || srr_tb_top.mem_axi_req.aw_valid ||
+                srr_tb_top.mem_axi_req.w_valid || srr_tb_top.mem_axi_req.ar_valid ||
+                srr_tb_top.irq || srr_tb_top.reset_request) begin
+              ready_errors++;
+            end
+          end
+        end
+      join
+      check(ready_errors == 0, $sformatf("%s: %0d cycles with a ready or valid high in reset",
+                                         what, ready_errors));
+      writes_before = srr_tb_top.u_mem.write_beats;
+      device_before = srr_tb_top.u_periph.side_effects;
+
+      // First cycle after reset: a store on core 0, a load on core 1 and an APB setup phase,
+      // all driven from its falling edge
+      for (int core = 0; core < NumCores; core++) begin
+        srr_tb_top.u_tests.attach_core_port(core);
+      end
+      @(negedge srr_tb_top.clk);
+      fork
+        srr_tb_top.u_tests.core_write(0, 32'h9000_0040, 8'd0, 3'd2, 32'h1234_5678, 4'hF,
+                                      write_resp, write_done);
+        srr_tb_top.u_tests.core_read(1, 32'h9000_0040, 8'd0, 3'd2, read_data, read_resp,
+                                     read_beats, read_last_error);
+        begin
+          srr_tb_top.apb_override_req = '0;
+          srr_tb_top.apb_override_req.psel = 1'b1;
+          srr_tb_top.apb_override_req.paddr = RegId;
+          srr_tb_top.apb_override = 1'b1;
+          @(negedge srr_tb_top.clk);
+          srr_tb_top.apb_override_req.penable = 1'b1;
+          #1ns;
+          pready  = srr_tb_top.apb_rsp.pready;
+          prdata  = srr_tb_top.apb_rsp.prdata;
+          pslverr = srr_tb_top.apb_rsp.pslverr;
+          @(negedge srr_tb_top.clk);
+          srr_tb_top.apb_override = 1'b0;
+          srr_tb_top.apb_override_req = '0;
+        end
+      join
+      check(pready && !pslverr && prdata == 32'h5352_0100, $sformatf(
+            "%s: APB read set up in the first cycle: PREADY %0d PSLVERR %0d PRDATA %08x", what,
+            pready, pslverr, prdata));
+      check(write_done, {what, ": core 0 store not answered"});
+      check(read_beats == 1 && !read_last_error, {what, ": core 1 load not answered"});
+
+      // No side effect
+      srr_tb_top.wait_cycles(200);
+      check(srr_tb_top.u_mem.write_beats == writes_before, {what, ": a write reached memory"});
+      check(srr_tb_top.u_periph.side_effects == device_before, {what, ": a device access"});
+      srr_tb_top.u_tests.expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {
+                                         what, ": journal empty"});
+      srr_tb_top.u_tests.expect_register(RegStatus, 32'h0, 32'h0000_771F, {
+                                         what, ": halted after reset"});
+      for (int core = 0; core < NumCores; core++) begin
+        srr_tb_top.u_tests.detach_core_port(core);
+      end
+
+      // The programs run again from the start
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "sort", "crc", 256);
+      srr_tb_top.boot();
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 0);
+    end
+  endtask
+
+  // Test selection
+  function automatic bit has_test(input string name);
+    case (name)
+      "vp_error", "restore_restart", "full_journal_error", "vp_register_write", "containment",
+          "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address",
+          "device_order", "device_before_issue", "device_read_outstanding",
+          "device_after_response", "device_after_commit", "device_forced_vp",
+          "device_second_store", "drain_switch_error", "drain_device_pending",
+          "reset_first_cycle":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run(input string name);
+    case (name)
+      "vp_error": test_vp_error();
+      "restore_restart": test_restore_restart();
+      "full_journal_error": test_full_journal_error();
+      "vp_register_write": test_vp_register_write();
+      "containment": test_containment();
+      "csr_window": test_csr_window();
+      "retry_limit": test_retry_limit();
+      "split_rollback_drain": test_split_rollback_drain();
+      "lockstep_load_address": test_lockstep_load_address();
+      "device_order": test_device_step(STEP_NONE);
+      "device_before_issue": test_device_step(STEP_BEFORE_ISSUE);
+      "device_read_outstanding": test_device_step(STEP_READ_OUTSTANDING);
+      "device_after_response": test_device_step(STEP_AFTER_RESPONSE);
+      "device_after_commit": test_device_step(STEP_AFTER_COMMIT);
+      "device_forced_vp": test_device_step(STEP_FORCED_VP);
+      "device_second_store": test_device_step(STEP_SECOND_STORE);
+      "drain_switch_error": test_drain_switch_error();
+      "drain_device_pending": test_drain_device_pending();
+      "reset_first_cycle": test_reset_first_cycle();
+      default: srr_tb_top.error($sformatf("unknown directed test %s", name));
+    endcase
+    srr_tb_top.u_model.report();
+  endtask
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
