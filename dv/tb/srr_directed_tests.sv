@@ -1287,6 +1287,12 @@ module srr_directed_tests;
 
   // Device loads and stores happen once and in order whatever the rollback step
   task automatic test_device_step(input device_step_e step);
+    string program_name;
+    string buffer_name;
+    int unsigned pushes_per_step;
+    program_name = (step == STEP_SECOND_STORE) ? "t_devtwice" : "t_devsteps";
+    buffer_name = (step == STEP_SECOND_STORE) ? "twice_buffer" : "steps_buffer";
+    pushes_per_step = (step == STEP_SECOND_STORE) ? 2 : 1;
     for (int mode = 0; mode < 2; mode++) begin
       int unsigned injected;
       logic [31:0] total;
@@ -1298,15 +1304,15 @@ module srr_directed_tests;
       string what;
       what = $sformatf("device %s: %s mode", step_name(step), mode_name(srr_mode_e'(mode)));
       begin_case(what);
-      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_devsteps", "t_spin", 256);
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), program_name, "t_spin", 256);
       if (step == STEP_READ_OUTSTANDING || step == STEP_FORCED_VP) begin
         srr_tb_top.u_mem.set_read_latency(80, 80);
       end
       srr_tb_top.u_periph.clear_counters();
       order_check = 1'b1;
       order_check_lockstep_reads = (srr_mode_e'(mode) == MODE_LOCKSTEP);
-      steps_buffer = symbol_address(srr_tb_top.program_file[0], "steps_buffer");
-      check(steps_buffer != 0, {what, ": no steps_buffer symbol"});
+      steps_buffer = symbol_address(srr_tb_top.program_file[0], buffer_name);
+      check(steps_buffer != 0, {what, ": no buffer symbol"});
       srr_tb_top.boot();
       injected = 0;
       if (step != STEP_NONE) begin
@@ -1342,11 +1348,11 @@ module srr_directed_tests;
         logic [31:0] data;
         int unsigned step_index;
         srr_tb_top.u_periph.log_entry(index, write, offset, data);
-        step_index = index / 3;
-        if (index % 3 == 0) begin
+        step_index = index / (pushes_per_step + 1);
+        if (index % (pushes_per_step + 1) == 0) begin
           check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index), $sformatf(
                 "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
-        end else if (index % 3 == 1) begin
+        end else if (index % (pushes_per_step + 1) == 1 && pushes_per_step == 2) begin
           check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index + 100),
                 $sformatf("%s: access %0d is write %0d to %03x of %0d", what, index, write,
                           offset, data));
@@ -1361,9 +1367,10 @@ module srr_directed_tests;
           sequence_reads++;
         end
       end
-      check(size == 3 * DeviceSteps, $sformatf("%s: %0d device accesses, expected %0d", what, size,
-                                               3 * DeviceSteps));
-      check(srr_tb_top.u_periph.fifo_pushes == 64'(2 * DeviceSteps) &&
+      check(size == (pushes_per_step + 1) * DeviceSteps, $sformatf(
+            "%s: %0d device accesses, expected %0d", what, size,
+            (pushes_per_step + 1) * DeviceSteps));
+      check(srr_tb_top.u_periph.fifo_pushes == 64'(pushes_per_step * DeviceSteps) &&
             srr_tb_top.u_periph.reads == 64'(DeviceSteps), $sformatf("%s: %0d FIFO pushes and %0d reads", what,
                                    srr_tb_top.u_periph.fifo_pushes, srr_tb_top.u_periph.reads));
 
@@ -1481,7 +1488,7 @@ module srr_directed_tests;
     total = srr_tb_top.u_core0.get_register(10);
     check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
           "%s: sum of SEQUENCE reads %0d", what, total));
-    check(srr_tb_top.u_periph.fifo_pushes == 64'(2 * DeviceSteps) &&
+    check(srr_tb_top.u_periph.fifo_pushes == 64'(DeviceSteps) &&
           srr_tb_top.u_periph.reads == 64'(DeviceSteps), $sformatf("%s: %0d FIFO pushes and %0d reads", what,
                                  srr_tb_top.u_periph.fifo_pushes, srr_tb_top.u_periph.reads));
     end_case(what, 0);

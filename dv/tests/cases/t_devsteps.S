@@ -14,11 +14,10 @@ main:
   li s0, 0
   li s1, 0
 steps_loop:
-  # Memory store, two FIFO pushes, memory store, SEQUENCE read
+  # Memory store, FIFO push, memory store, SEQUENCE read
   sw a1, 0(a2)
   sw a1, 0(a0)
   addi t1, a1, 100
-  sw t1, 0(a0)
   sw t1, 4(a2)
   lw t0, 8(a0)
   add s0, s0, t0
