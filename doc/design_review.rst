@@ -44,6 +44,9 @@ Findings
      - ``make unit-checkpoint`` (``test_vp_cycle_write``) passes.
        ``model/srr_protocol.m`` rule "validate with a register commit in the same cycle" passes,
        and the model fails when the write is applied after the flip.
+       ``vp_register_write`` passes: in each mode it rolls back three times to a VP whose cycle
+       wrote a register already dirty in the closing epoch and three times to one that wrote a
+       clean register, and checks the restored value and the restart PC.
    * - R3
      - A descriptor store to memory and then a doorbell store to a device drain on one AXI ID.
        AXI orders same-ID writes only per slave, so the device can start before the descriptor
@@ -55,6 +58,10 @@ Findings
      - ``make unit-drain`` (random tests with 5% device entries, checker assertion on issue
        while a device write is outstanding) passes. In ``device_once`` the reference model checks
        both rules and finds no error (the test fails on R8). ``model/srr_protocol.m``.
+       ``device_order`` (no rollback) fails: in lockstep the first FIFO push of ``t_devsteps``
+       reaches the peripheral after the memory store that follows it in the program has
+       landed. The reference model reports no error for the same run, so the bench monitor and
+       the block have not yet been told apart.
    * - R4
      - Two writes to a UART transmit register in one epoch need two open entries for one
        address, which breaks the one-open-entry rule.
@@ -64,6 +71,8 @@ Findings
        ``a_one_open_per_word`` flags.
      - Not covered yet. A directed top-level test with two device stores to one word in one
        epoch will cover it.
+       ``device_second_store`` (``t_devtwice``, two FIFO pushes in one epoch, a rollback while
+       the second one is at the port) covers it; its result is in `Runs`_.
    * - R5
      - Two cores at one store in four ask 0.5 words per cycle in split mode. Single-beat writes
        at 8 outstanding and 20-cycle latency drain at most 8/21 = 0.38 words per cycle, a loss
@@ -85,6 +94,9 @@ Findings
        once the mirror has paid what it owed (``srr_lockstep_axi.sv``).
      - ``make unit-coreside`` (lockstep read address mismatch detected, core 1 served by port 1
        during rollbacks) passes. ``device_once`` in lockstep.
+       ``lockstep_load_address`` flips the base register of core 0 just before a load, so that
+       core 0 reads a neighbouring word, and expects an AXI mismatch (cause 2) and a rollback;
+       its result is in `Runs`_.
    * - R7
      - A store presented after the error flag but accepted after the discard lands in the new
        epoch. Commit records in the stagger line set dirty bits after the discard. A core holding
@@ -98,6 +110,9 @@ Findings
        reaches memory. Its split round passes (138 upsets, 138 rollbacks). Its lockstep round at
        interval 16 ends in an escalation, which the reference model predicts and the test does
        not expect, so the test fails on its watchdog. This is not analysed yet.
+       ``full_journal_error`` passes in both modes: core 0 held at AWREADY by a full journal
+       with memory stalled, a parity error, the held store accepted and answered before the
+       restart, and the restart within 48 cycles of the flag while memory stays stalled.
    * - R8
      - A device read outstanding at a rollback is done twice: its response is dropped, the
        replay buffer stays empty, and the re-executed load reads the device again. A VP after the
@@ -108,6 +123,11 @@ Findings
        rollback drops the device response like any other.
      - ``device_once`` fails now: 48 side effects where 40 are expected, and the SEQUENCE reads
        sum to 293 instead of 210.
+       ``device_read_outstanding`` fails the same way: with the device read issued and its
+       answer 80 cycles away, a rollback makes the re-executed load read SEQUENCE again (13
+       reads, sum 88 against 78). ``device_before_issue``, ``device_after_response``,
+       ``device_after_commit`` and ``device_forced_vp`` inject at the other steps; their results
+       are in `Runs`_.
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
        not, so the re-executed instruction loses the old sp. A re-executed trap clears MPIE the
@@ -119,6 +139,10 @@ Findings
      - ``make unit-sequencer`` (``test_system_window``) passes. ``system_escalation`` passes.
        It relies on the commit interface taking a parity input one cycle ahead of its record,
        so that a parity error in the cycle of the CSR commit blocks the VP of that cycle.
+       ``csr_window`` passes in both modes: a parity error 0 to 5 cycles after ``csrw mscratch``
+       escalates with cause 12 when it is flagged before the VP that follows the CSR commit,
+       and rolls back when flagged after it. In lockstep the VP comes 3 cycles after the
+       commit, so only the error in the commit cycle falls inside the window.
    * - R10
      - A validated, issued entry with a tag upset waits for its repair. Its B frees it, a held
        store reallocates it, and the repair writes the old address over the new entry's tag.
@@ -133,6 +157,8 @@ Findings
        flip, each with a store waiting to reallocate the head slot of a full ring),
        ``repair_with_waiting_load`` and ``repair_uncorrectable``. ``make unit-drain``:
        ``test_free_hold`` and ``test_tag_upset``.
+       No top-level test: a tag upset cannot be injected from the ports, and the specification
+       names no injection point.
    * - R11
      - Core 1's parity error during its delayed restore restarts everything after core 0 already
        runs (51 cycles). A core holding AWVALID against a full journal does not acknowledge a
@@ -145,6 +171,12 @@ Findings
        ``make unit-sequencer`` (``test_rollback``, ``test_restore_restart``) passes. The
        reference model checks 48 cycles on each recovery of the top-level runs, counted from
        the abort, which comes 2 cycles after detection (worst 23 cycles).
+       Every directed test of ``srr_directed_tests.sv`` measures the cycles from the latest
+       error flag to the restart of the last core of each rollback and fails above 48.
+       ``restore_restart`` raises the second error 2, 9, 15 and 16 cycles after beat 0 on core
+       1 in lockstep (16 is after core 0's restart), 15 on core 0, and 2 and 15 in split mode.
+       ``retry_limit`` passes (RETRY_LIMIT 0, 1 and 2, and a VP between errors restarting the
+       count).
    * - R12
      - Counting all features of the plan gives about 16,500 flops, and sg13g2 has no enable
        flop, so the design comes to about 65,000 cells, past the 40,000 at which a reduced-size
