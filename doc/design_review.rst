@@ -123,10 +123,10 @@ Findings
        rollback drops the device response like any other.
      - ``device_once`` fails now: 48 side effects where 40 are expected, and the SEQUENCE reads
        sum to 293 instead of 210.
-       ``device_read_outstanding`` fails the same way: with the device read issued and its
+       ``device_read_outstanding`` and ``device_after_commit`` fail the same way: with the device read issued and its
        answer 80 cycles away, a rollback makes the re-executed load read SEQUENCE again (13
-       reads, sum 88 against 78). ``device_before_issue``, ``device_after_response``,
-       ``device_after_commit`` and ``device_forced_vp`` inject at the other steps; their results
+       reads, sum 88 against 78). ``device_before_issue``, ``device_after_response`` and
+       ``device_forced_vp`` inject at the other steps; their results
        are in `Runs`_.
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
@@ -177,6 +177,12 @@ Findings
        1 in lockstep (16 is after core 0's restart), 15 on core 0, and 2 and 15 in split mode.
        ``retry_limit`` passes (RETRY_LIMIT 0, 1 and 2, and a VP between errors restarting the
        count).
+       ``vp_error`` passes: a parity error flagged in the cycle of a VP seen in a reference run
+       of the same seed takes no VP and one discard, and the cores restart at the previous VP's
+       PC. ``restore_restart`` fails at the last beat (15 cycles after beat 0): both cores are
+       restarted with abort still high and the beats do not start again. The earlier offsets
+       pass. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
+       mode, from the latest flag to the last restart.
    * - R12
      - Counting all features of the plan gives about 16,500 flops, and sg13g2 has no enable
        flop, so the design comes to about 65,000 cells, past the 40,000 at which a reduced-size
@@ -301,5 +307,28 @@ The results in the table come from these runs.
    * - ``make synth``
      - 127,355 cells, 21,397 flops, 256 clock gates and 2 RAM macros at full size. Worst setup
        slack +1.95 ns at the slow corner before placement.
+
+The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with the lines of
+``dv/tb/tests.list``, on the RTL before the tag repair and the halted-port squash were merged.
+
+.. list-table:: Directed runs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Result
+   * - ``vp_error``, ``vp_register_write``, ``full_journal_error``, ``csr_window``,
+       ``retry_limit``
+     - Pass. 22 to 24 cycles from the latest error flag to the last restart.
+   * - ``containment``
+     - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep.
+   * - ``restore_restart``
+     - Fails at an error flagged on the last beat, passes at 2 and 9 cycles after beat 0.
+   * - ``device_order``, ``device_read_outstanding``, ``device_after_commit``
+     - Fail (see R3 and R8).
+   * - ``device_before_issue``, ``device_after_response``, ``device_forced_vp``,
+       ``device_second_store``, ``split_rollback_drain``, ``lockstep_load_address``,
+       ``drain_switch_error``, ``drain_device_pending``, ``reset_first_cycle``
+     - Not finished when this table was written.
 
 ``make pnr`` has not been run for this table.
