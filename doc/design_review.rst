@@ -72,7 +72,8 @@ Findings
      - Not covered yet. A directed top-level test with two device stores to one word in one
        epoch will cover it.
        ``device_second_store`` (``t_devtwice``, two FIFO pushes in one epoch, a rollback while
-       the second one is at the port) covers it; its result is in `Runs`_.
+       the second one is at the port) covers it and fails: the second push takes a second open
+       entry and ``a_one_open_per_word`` stops the run before any injection.
    * - R5
      - Two cores at one store in four ask 0.5 words per cycle in split mode. Single-beat writes
        at 8 outstanding and 20-cycle latency drain at most 8/21 = 0.38 words per cycle, a loss
@@ -324,10 +325,11 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
      - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep.
    * - ``restore_restart``
      - Fails at an error flagged on the last beat, passes at 2 and 9 cycles after beat 0.
-   * - ``device_order``, ``device_read_outstanding``, ``device_after_commit``
-     - Fail (see R3 and R8).
+   * - ``device_order``, ``device_read_outstanding``, ``device_after_commit``,
+       ``device_second_store``
+     - Fail (see R3, R4 and R8).
    * - ``device_before_issue``, ``device_after_response``, ``device_forced_vp``,
-       ``device_second_store``, ``split_rollback_drain``, ``lockstep_load_address``,
+       ``split_rollback_drain``, ``lockstep_load_address``,
        ``drain_switch_error``, ``drain_device_pending``, ``reset_first_cycle``
      - Not finished when this table was written.
 
