@@ -20,6 +20,7 @@ is reset by the same reset as the block, because the AXI peers of the block are 
 | `srr_tb_top.u_apb` | `srr_apb_master` | APB4 master on the register port |
 | `srr_tb_top.u_model` | `srr_ref_model` | Reference model (passive) |
 | `srr_tb_top.u_tests` | `srr_tests` | Tests, `task run(input string name)` |
+| `srr_tb_top.u_directed` | `srr_directed_tests` | Directed recovery, device and reset tests; `has_test(name)` selects it before `u_tests` |
 
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
