@@ -95,9 +95,10 @@ Findings
        once the mirror has paid what it owed (``srr_lockstep_axi.sv``).
      - ``make unit-coreside`` (lockstep read address mismatch detected, core 1 served by port 1
        during rollbacks) passes. ``device_once`` in lockstep.
-       ``lockstep_load_address`` flips the base register of core 0 just before a load, so that
-       core 0 reads a neighbouring word, and expects an AXI mismatch (cause 2) and a rollback;
-       its result is in `Runs`_.
+       ``lockstep_load_address`` passes: the base register of core 0 is flipped just before a
+       load three times, so core 0 reads a neighbouring word, and each time the block logs an
+       AXI mismatch (cause 2), counts it in CNT_RB_AXI and restarts within 25 cycles of core 1's
+       differing request.
    * - R7
      - A store presented after the error flag but accepted after the discard lands in the new
        epoch. Commit records in the stagger line set dirty bits after the discard. A core holding
@@ -126,9 +127,9 @@ Findings
        sum to 293 instead of 210.
        ``device_read_outstanding`` and ``device_after_commit`` fail the same way: with the device read issued and its
        answer 80 cycles away, a rollback makes the re-executed load read SEQUENCE again (13
-       reads, sum 88 against 78). ``device_before_issue``, ``device_after_response`` and
-       ``device_forced_vp`` inject at the other steps; their results
-       are in `Runs`_.
+       reads, sum 88 against 78). ``device_before_issue`` fails too: a rollback while the load
+       waits at the port, before its read issues, still leaves 13 SEQUENCE reads.
+       ``device_after_response`` and ``device_forced_vp`` had not finished when this was written.
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
        not, so the re-executed instruction loses the old sp. A re-executed trap clears MPIE the
@@ -319,17 +320,17 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
    * - Run
      - Result
    * - ``vp_error``, ``vp_register_write``, ``full_journal_error``, ``csr_window``,
-       ``retry_limit``
-     - Pass. 22 to 24 cycles from the latest error flag to the last restart.
+       ``retry_limit``, ``lockstep_load_address``
+     - Pass. 22 to 25 cycles from the latest error flag to the last restart.
    * - ``containment``
-     - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep.
+     - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep. Run again
+       after the merge, with the same result.
    * - ``restore_restart``
      - Fails at an error flagged on the last beat, passes at 2 and 9 cycles after beat 0.
-   * - ``device_order``, ``device_read_outstanding``, ``device_after_commit``,
-       ``device_second_store``
+   * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
+       ``device_after_commit``, ``device_second_store``
      - Fail (see R3, R4 and R8).
-   * - ``device_before_issue``, ``device_after_response``, ``device_forced_vp``,
-       ``split_rollback_drain``, ``lockstep_load_address``,
+   * - ``device_after_response``, ``device_forced_vp``, ``split_rollback_drain``,
        ``drain_switch_error``, ``drain_device_pending``, ``reset_first_cycle``
      - Not finished when this table was written.
 
