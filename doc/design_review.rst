@@ -129,7 +129,8 @@ Findings
        answer 80 cycles away, a rollback makes the re-executed load read SEQUENCE again (13
        reads, sum 88 against 78). ``device_before_issue`` fails too: a rollback while the load
        waits at the port, before its read issues, still leaves 13 SEQUENCE reads.
-       ``device_after_response`` and ``device_forced_vp`` had not finished when this was written.
+       ``device_after_response`` fails (13 reads in lockstep). ``device_forced_vp`` had not
+       finished when this was written.
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
        not, so the re-executed instruction loses the old sp. A re-executed trap clears MPIE the
@@ -324,13 +325,13 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
      - Pass. 22 to 25 cycles from the latest error flag to the last restart.
    * - ``containment``
      - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep. Run again
-       after the merge, with the same result.
+       after the merge, with the same result, as was ``device_order``.
    * - ``restore_restart``
      - Fails at an error flagged on the last beat, passes at 2 and 9 cycles after beat 0.
    * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
-       ``device_after_commit``, ``device_second_store``
+       ``device_after_response``, ``device_after_commit``, ``device_second_store``
      - Fail (see R3, R4 and R8).
-   * - ``device_after_response``, ``device_forced_vp``, ``split_rollback_drain``,
+   * - ``device_forced_vp``, ``split_rollback_drain``,
        ``drain_switch_error``, ``drain_device_pending``, ``reset_first_cycle``
      - Not finished when this table was written.
 
