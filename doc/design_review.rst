@@ -129,8 +129,7 @@ Findings
        answer 80 cycles away, a rollback makes the re-executed load read SEQUENCE again (13
        reads, sum 88 against 78). ``device_before_issue`` fails too: a rollback while the load
        waits at the port, before its read issues, still leaves 13 SEQUENCE reads.
-       ``device_after_response`` fails (13 reads in lockstep). ``device_forced_vp`` had not
-       finished when this was written.
+       ``device_after_response`` and ``device_forced_vp`` fail the same way (13 reads).
    * - R9
      - After ``csrrw sp, mscratch, sp`` an error wins over the VP. sp is restored and mscratch is
        not, so the re-executed instruction loses the old sp. A re-executed trap clears MPIE the
@@ -329,10 +328,18 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
    * - ``restore_restart``
      - Fails at an error flagged on the last beat, passes at 2 and 9 cycles after beat 0.
    * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
-       ``device_after_response``, ``device_after_commit``, ``device_second_store``
+       ``device_after_response``, ``device_after_commit``, ``device_forced_vp``,
+       ``device_second_store``
      - Fail (see R3, R4 and R8).
-   * - ``device_forced_vp``, ``split_rollback_drain``,
-       ``drain_switch_error``, ``drain_device_pending``, ``reset_first_cycle``
+   * - ``drain_switch_error``
+     - Pass. Lockstep to split and back under traffic with a parity error in two handshakes,
+       24 cycles worst.
+   * - ``split_rollback_drain``
+     - Fails its check that the other ring drains a write during each recovery in 2 of 5
+       recoveries per direction. Every recovery restarted within 48 cycles and the other
+       context was not disturbed. Not analysed further.
+   * - ``drain_device_pending``, ``reset_first_cycle``, and ``restore_restart`` past its
+       third case
      - Not finished when this table was written.
 
 ``make pnr`` has not been run for this table.

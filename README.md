@@ -108,6 +108,8 @@ as KNOWN without failing.
 | `device_order` | failing test | The first FIFO push reaches the peripheral after the memory store that follows it has landed; the reference model does not flag it, so bench and block are not yet told apart |
 | `device_read_outstanding` | failing test | The device replay buffer is not built, so the re-executed load reads the device again |
 | `device_after_commit` | failing test | The device replay buffer is not built, so the load re-executed after its commit reads the device again |
+| `device_forced_vp` | failing test | The device replay buffer is not built, so a rollback to a VP forced between the device read's issue and its commit reads the device again |
+| `split_rollback_drain` | failing test | The check that the other ring drains a write during each recovery fails in 2 of 5 recoveries; whether that ring held validated entries then is not checked, so the bench is not ruled out |
 | `device_after_response` | failing test | The device replay buffer is not built, so a rollback after the device response and before the load's commit reads the device again |
 | `device_before_issue` | failing test | A rollback while a device load waits at the port, before its read issues, still leaves the device read twice |
 | `device_second_store` | failing test | The device-store hold is not built: the second FIFO push of one epoch takes a second open entry, and `a_one_open_per_word` stops the run |
