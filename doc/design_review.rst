@@ -326,7 +326,9 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
      - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep. Run again
        after the merge, with the same result, as was ``device_order``.
    * - ``restore_restart``
-     - Fails at an error flagged on the last beat, passes at 2 and 9 cycles after beat 0.
+     - Fails at an error flagged on the last beat, where the assertion ``restore_when_halt``
+       then stops the run, so its later cases did not run. Passes at 2 and 9 cycles after
+       beat 0.
    * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
        ``device_after_response``, ``device_after_commit``, ``device_forced_vp``,
        ``device_second_store``
@@ -338,8 +340,7 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
      - Fails its check that the other ring drains a write during each recovery in 2 of 5
        recoveries per direction. Every recovery restarted within 48 cycles and the other
        context was not disturbed. Not analysed further.
-   * - ``drain_device_pending``, ``reset_first_cycle``, and ``restore_restart`` past its
-       third case
+   * - ``drain_device_pending``, ``reset_first_cycle``
      - Not finished when this table was written.
 
 ``make pnr`` has not been run for this table.
