@@ -217,6 +217,7 @@ module srr_tb_top;
   srr_upset_sites u_sites ();
   srr_campaign u_campaign ();
   srr_recovery_monitor u_recovery ();
+  srr_directed_tests u_directed ();
 
   // Ideal data port: every request is taken at once and answered in the next cycle. It writes
   // the memory model through its backdoor, so it is a plain always block.
@@ -1037,7 +1038,13 @@ module srr_tb_top;
       case (test_name)
         "program": run_program();
         "perf": run_perf();
-        default: u_tests.run(test_name);
+        default: begin
+          if (u_directed.has_test(test_name)) begin
+            u_directed.run(test_name);
+          end else begin
+            u_tests.run(test_name);
+          end
+        end
       endcase
 
       // Count what the models saw during the test

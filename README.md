@@ -130,6 +130,7 @@ as KNOWN without failing.
 | CI wall time 57 minutes against the ten-minute aim (`time .ci/run`) | missed target | Measured on the shared machine under a load average of 16 to 42; the run used 65 minutes of CPU time, and no idle-machine figure exists yet |
 | Formal in CI | not built | `make formal` is not part of the CI command |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
+| Containment after an uncorrectable error in validated data | not covered | No port can inject a journal ECC error and the specification names no injection point; `containment` escalates through RETRY_LIMIT 0 instead |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 
