@@ -186,8 +186,8 @@ module srr_directed_tests;
   task automatic end_case(input string what, input int unsigned expected_recoveries);
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       check(flag_queue[ctx].size() == 0 || srr_tb_top.reset_request, $sformatf(
-            "%s: context %0d has %0d error flags with no restart", what, ctx,
-            flag_queue[ctx].size()));
+            "%s: context %0d has %0d error flags with no restart", what, ctx, flag_queue[ctx].size()
+            ));
     end
     check(recoveries >= expected_recoveries, $sformatf(
           "%s: %0d recoveries measured, expected %0d", what, recoveries, expected_recoveries));
@@ -301,11 +301,9 @@ module srr_directed_tests;
             $display("[%0d] recovery of context %0d: %0d cycles from the flag in cycle %0d", now,
                      ctx, cycles, latest);
             if (cycles > RecoveryBudget) begin
-              srr_tb_top.error($sformatf(
-                               "context %0d restarted %0d cycles after its latest error flag",
-                               ctx,
-                               cycles
-                               ));
+              srr_tb_top.error(
+                  $sformatf(
+                  "context %0d restarted %0d cycles after its latest error flag", ctx, cycles));
             end
           end
         end
@@ -398,10 +396,8 @@ module srr_directed_tests;
         end
         if (order_check && device_write_outstanding) begin
           order_errors++;
-          srr_tb_top.error($sformatf(
-                           "write to %08x presented before the B of a device write",
-                           mem_req.aw.addr
-                           ));
+          srr_tb_top.error(
+              $sformatf("write to %08x presented before the B of a device write", mem_req.aw.addr));
         end
         if (containment_flag != 0 && now > containment_flag) begin
           late_aw++;
@@ -461,14 +457,21 @@ module srr_directed_tests;
         data = srr_tb_top.device_wdata;
         first = (data >= 100) ? data - 100 : data;
         step_base = steps_buffer + 16 * (32'(DeviceSteps) - first);
-        if (srr_tb_top.u_mem.read_word(step_base) != first ||
-            srr_tb_top.u_mem.read_word(step_base + 4) != 0) begin
+        if (srr_tb_top.u_mem.read_word(
+                step_base
+            ) != first || srr_tb_top.u_mem.read_word(
+                step_base + 4
+            ) != 0) begin
           order_errors++;
           srr_tb_top.error($sformatf(
                            "FIFO push of %0d meets memory words %0d and %0d around it",
                            data,
-                           srr_tb_top.u_mem.read_word(step_base),
-                           srr_tb_top.u_mem.read_word(step_base + 4)
+                           srr_tb_top.u_mem.read_word(
+                               step_base
+                           ),
+                           srr_tb_top.u_mem.read_word(
+                               step_base + 4
+                           )
                            ));
         end
       end
@@ -483,7 +486,7 @@ module srr_directed_tests;
     string symbol;
     string base;
     base = hex.substr(0, hex.len() - 5);
-    fd = $fopen({base, ".sym"}, "r");
+    fd   = $fopen({base, ".sym"}, "r");
     if (fd == 0) begin
       return '0;
     end
@@ -524,9 +527,9 @@ module srr_directed_tests;
   task automatic wait_vp(input int ctx, input int unsigned limit, output bit seen);
     int unsigned count;
     int unsigned waited;
-    count = vp_cycles[ctx].size();
+    count  = vp_cycles[ctx].size();
     waited = 0;
-    seen = 1'b0;
+    seen   = 1'b0;
     while (waited < limit) begin
       @(negedge srr_tb_top.clk);
       if (vp_cycles[ctx].size() != count) begin
@@ -586,8 +589,8 @@ module srr_directed_tests;
   task automatic run_to_vp(input int ctx, input int unsigned count, output longint unsigned start,
                            output bit reached);
     int unsigned waited;
-    start = srr_tb_top.cycle;
-    waited = 0;
+    start   = srr_tb_top.cycle;
+    waited  = 0;
     reached = 1'b0;
     while (waited < WaitLimit) begin
       @(negedge srr_tb_top.clk);
@@ -615,8 +618,14 @@ module srr_directed_tests;
       bit reached;
       bit restarted;
       string what;
-      what = $sformatf("vp_error: %s mode, %s, parity on core%0d", mode_name(modes[variant]),
-                       programs[variant], cores[variant]);
+      what = $sformatf(
+          "vp_error: %s mode, %s, parity on core%0d",
+          mode_name(
+              modes[variant]
+          ),
+          programs[variant],
+          cores[variant]
+      );
       ctx = (modes[variant] == MODE_SPLIT) ? cores[variant] : 0;
       chosen = 6;
 
@@ -625,8 +634,8 @@ module srr_directed_tests;
       srr_tb_top.u_tests.prepare(modes[variant], programs[variant], programs[variant], 16);
       srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
       track_enable = 1'b1;
-      track_core = (modes[variant] == MODE_SPLIT) ? cores[variant] : 1;
-      track_bound = 1;
+      track_core   = (modes[variant] == MODE_SPLIT) ? cores[variant] : 1;
+      track_bound  = 1;
       srr_tb_top.boot();
       run_to_vp(ctx, chosen, start, reached);
       check(reached, {what, ": too few VPs in the reference run"});
@@ -642,40 +651,53 @@ module srr_directed_tests;
       srr_tb_top.u_tests.prepare(modes[variant], programs[variant], programs[variant], 16);
       srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
       track_enable = 1'b1;
-      track_core = (modes[variant] == MODE_SPLIT) ? cores[variant] : 1;
-      track_bound = 1;
+      track_core   = (modes[variant] == MODE_SPLIT) ? cores[variant] : 1;
+      track_bound  = 1;
       srr_tb_top.boot();
       start = srr_tb_top.cycle;
-      while (srr_tb_top.cycle + 1 + 64'(parity_delay(cores[variant])) < start + target) begin
+      while (srr_tb_top.cycle + 1 + 64'(parity_delay(
+          cores[variant]
+      )) < start + target) begin
         @(negedge srr_tb_top.clk);
       end
       parity_now(cores[variant], flag_cycle);
-      check(flag_cycle == start + target, $sformatf(
-            "%s: flag in cycle %0d, VP of the reference run in %0d", what, flag_cycle,
-            start + target));
+      check(
+          flag_cycle == start + target, $sformatf(
+          "%s: flag in cycle %0d, VP of the reference run in %0d", what, flag_cycle, start + target
+          ));
       wait_restart(ctx, 400, restarted);
       check(restarted, {what, ": no restart after the error"});
 
       // Same VPs before the flag as in the reference run, none in the flag cycle
       for (int index = 0; index < int'(chosen) - 1; index++) begin
-        check(index < vp_cycles[ctx].size() && vp_cycles[ctx][index] - start ==
-              reference[index] - (reference[chosen-1] - target), $sformatf(
-              "%s: VP %0d of the two runs differ, the case was not reached", what, index));
+        check(
+            index < vp_cycles[ctx].size() && vp_cycles[ctx][index] - start ==
+              reference[index] - (reference[chosen-1] - target),
+            $sformatf("%s: VP %0d of the two runs differ, the case was not reached", what, index));
       end
       foreach (vp_cycles[ctx][index]) begin
         check(vp_cycles[ctx][index] != flag_cycle, $sformatf(
               "%s: VP taken in the cycle of the error flag %0d", what, flag_cycle));
       end
-      check(discard_cycles[ctx].size() == 1 && discard_cycles[ctx][0] >= flag_cycle,
-            $sformatf("%s: %0d discards, the first in cycle %0d", what, discard_cycles[ctx].size(),
-                      discard_cycles[ctx].size() != 0 ? discard_cycles[ctx][0] : 0));
+      check(discard_cycles[ctx].size() == 1 && discard_cycles[ctx][0] >= flag_cycle, $sformatf(
+            "%s: %0d discards, the first in cycle %0d",
+            what,
+            discard_cycles[ctx].size(),
+            discard_cycles[ctx].size() != 0 ? discard_cycles[ctx][0] : 0
+            ));
 
       // The restart PC is that of the VP before, because nothing of the lost VP was merged
       if (reference_pc[chosen-1] != reference_pc[chosen-2]) begin
         check(finished_pc[last_core(ctx)] == reference_pc[chosen-2], $sformatf(
-              "%s: restart at %08x, VP %0d left %08x and the lost VP would leave %08x", what,
-              finished_pc[last_core(ctx)], chosen - 1, reference_pc[chosen-2],
-              reference_pc[chosen-1]));
+              "%s: restart at %08x, VP %0d left %08x and the lost VP would leave %08x",
+              what,
+              finished_pc[last_core(
+                  ctx
+              )],
+              chosen - 1,
+              reference_pc[chosen-2],
+              reference_pc[chosen-1]
+              ));
       end
       track_enable = 1'b0;
       srr_tb_top.u_tests.finish_program();
@@ -707,7 +729,12 @@ module srr_directed_tests;
       string what;
       what = $sformatf(
           "restore_restart: %s mode, second error on core%0d flagged %0d cycles after beat 0",
-          mode_name(modes[variant]), victims[variant], offsets[variant]);
+          mode_name(
+              modes[variant]
+          ),
+          victims[variant],
+          offsets[variant]
+      );
       begin_case(what);
       srr_tb_top.u_tests.prepare(modes[variant], "sort", "crc", 256);
       srr_tb_top.boot();
@@ -723,12 +750,15 @@ module srr_directed_tests;
         waited++;
       end
       first_beat = srr_tb_top.cycle;
-      check(srr_tb_top.dut_core_restore[0].beat_valid &&
-            srr_tb_top.dut_core_restore[0].beat_index_a == 0, {what, ": no restore beat 0"});
+      check(
+          srr_tb_top.dut_core_restore[0].beat_valid &&
+            srr_tb_top.dut_core_restore[0].beat_index_a == 0,
+          {what, ": no restore beat 0"});
 
       // Second error flagged the chosen number of cycles after beat 0
-      while (srr_tb_top.cycle + 1 + 64'(parity_delay(victims[variant])) <
-             first_beat + 64'(offsets[variant])) begin
+      while (srr_tb_top.cycle + 1 + 64'(parity_delay(
+          victims[variant]
+      )) < first_beat + 64'(offsets[variant])) begin
         @(negedge srr_tb_top.clk);
       end
       parity_now(victims[variant], second_flag);
@@ -736,8 +766,11 @@ module srr_directed_tests;
       check(restarted, {what, ": no restart"});
       check(!srr_tb_top.reset_request, {what, ": the block escalated"});
       check(last_flag[0] == second_flag, $sformatf(
-            "%s: recovery measured from cycle %0d, second flag in %0d", what, last_flag[0],
-            second_flag));
+            "%s: recovery measured from cycle %0d, second flag in %0d",
+            what,
+            last_flag[0],
+            second_flag
+            ));
 
       // Both cores halted when the second error came: beats again, no new abort
       if (offsets[variant] < RestoreBeats) begin
@@ -753,8 +786,8 @@ module srr_directed_tests;
       end
       srr_tb_top.u_tests.finish_program();
       rollbacks(later);
-      check(later - earlier == 1, $sformatf("%s: %0d rollbacks counted, expected 1", what,
-                                           later - earlier));
+      check(later - earlier == 1, $sformatf(
+            "%s: %0d rollbacks counted, expected 1", what, later - earlier));
       end_case(what, 1);
     end
   endtask
@@ -776,7 +809,7 @@ module srr_directed_tests;
       srr_tb_top.u_mem.set_ready_percent(0);
 
       // Wait until core 0 has held a store at AWREADY for 20 cycles
-      held = 0;
+      held   = 0;
       waited = 0;
       while (held < 20 && waited < 20000) begin
         @(negedge srr_tb_top.clk);
@@ -793,8 +826,10 @@ module srr_directed_tests;
 
       // The held store is taken and answered before the restart, with memory still stalled
       accepted = 0;
-      waited = 0;
-      while (waited < 200 && restarts[last_core(0)] == 1) begin
+      waited   = 0;
+      while (waited < 200 && restarts[last_core(
+          0
+      )] == 1) begin
         @(negedge srr_tb_top.clk);
         #1ns;
         if (accepted == 0 && srr_tb_top.dut_core_axi_req[0].aw_valid &&
@@ -805,8 +840,8 @@ module srr_directed_tests;
       end
       check(restarts[last_core(0)] == 2, {what, ": no restart with memory stalled"});
       check(accepted != 0, {what, ": the held store was not accepted during the recovery"});
-      note($sformatf("%s: held store accepted in cycle %0d, flag in cycle %0d", what, accepted,
-                     flag_cycle));
+      note($sformatf(
+           "%s: held store accepted in cycle %0d, flag in cycle %0d", what, accepted, flag_cycle));
       srr_tb_top.wait_cycles(200);
       srr_tb_top.u_mem.set_ready_percent(70);
       srr_tb_top.u_tests.finish_program();
@@ -828,8 +863,8 @@ module srr_directed_tests;
       core = (srr_mode_e'(mode) == MODE_SPLIT) ? 0 : 1;
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_regwrite", "t_regwrite", 16);
       track_enable = 1'b1;
-      track_core = core;
-      track_bound = 1;
+      track_core   = core;
+      track_bound  = 1;
       srr_tb_top.boot();
       dirty_cases = 0;
       clean_cases = 0;
@@ -864,11 +899,18 @@ module srr_directed_tests;
                 "%s: no restore after the error in cycle %0d", what, flag_cycle));
           check(finished_words[core][expected.rd] == expected.value, $sformatf(
                 "%s: x%0d (%s before the VP) restored as %08x, the VP-cycle commit wrote %08x",
-                what, expected.rd, dirty ? "dirty" : "clean", finished_words[core][expected.rd],
-                expected.value));
+                what,
+                expected.rd,
+                dirty ? "dirty" : "clean",
+                finished_words[core][expected.rd],
+                expected.value
+                ));
           check(finished_pc[core] == expected.next_pc, $sformatf(
-                "%s: restart at %08x, the VP-cycle commit has next PC %08x", what,
-                finished_pc[core], expected.next_pc));
+                "%s: restart at %08x, the VP-cycle commit has next PC %08x",
+                what,
+                finished_pc[core],
+                expected.next_pc
+                ));
           if (dirty) begin
             dirty_cases++;
           end else begin
@@ -878,8 +920,12 @@ module srr_directed_tests;
           track_event = 1'b0;
         end
       end
-      note($sformatf("%s: %0d rollbacks to a VP that wrote a dirty register, %0d to a clean one",
-                     what, dirty_cases, clean_cases));
+      note($sformatf(
+           "%s: %0d rollbacks to a VP that wrote a dirty register, %0d to a clean one",
+           what,
+           dirty_cases,
+           clean_cases
+           ));
       check(dirty_cases == 3 && clean_cases == 3, {what, ": not every case was reached"});
       track_enable = 1'b0;
       srr_tb_top.u_tests.finish_program();
@@ -913,8 +959,12 @@ module srr_directed_tests;
       check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
       containment_armed = 1'b1;
       parity_now(0, flag_cycle);
-      note($sformatf("%s: error flag in cycle %0d with %0d writes outstanding", what, flag_cycle,
-                     writes_outstanding));
+      note($sformatf(
+           "%s: error flag in cycle %0d with %0d writes outstanding",
+           what,
+           flag_cycle,
+           writes_outstanding
+           ));
       wait_escalation(200, escalated);
       check(escalated, {what, ": no escalation"});
 
@@ -924,18 +974,28 @@ module srr_directed_tests;
             "%s: flag seen in cycle %0d", what, containment_flag));
       check(late_aw == 0, $sformatf("%s: %0d writes presented after the flag", what, late_aw));
       check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes, $sformatf(
-            "%s: %0d AW, %0d last W and %0d B handshakes", what, aw_handshakes,
-            wlast_handshakes, b_handshakes));
+            "%s: %0d AW, %0d last W and %0d B handshakes",
+            what,
+            aw_handshakes,
+            wlast_handshakes,
+            b_handshakes
+            ));
       check(srr_tb_top.u_mem.write_side_idle(), {what, ": memory write side not idle"});
-      check(restarts[0] == 1 && restarts[1] == 1, $sformatf("%s: a core restarted after the escalation (%0d, %0d restarts)", what,
-                      restarts[0], restarts[1]));
+      check(restarts[0] == 1 && restarts[1] == 1, $sformatf(
+            "%s: a core restarted after the escalation (%0d, %0d restarts)",
+            what,
+            restarts[0],
+            restarts[1]
+            ));
       beats = srr_tb_top.u_mem.write_beats;
       check_escalated(what, RetryLimitCause);
       srr_tb_top.wait_cycles(500);
       check(srr_tb_top.u_mem.write_beats == beats, {what, ": memory written after the escalation"});
       check(srr_tb_top.reset_request && srr_tb_top.irq, {what, ": reset request or irq dropped"});
-      check(srr_tb_top.dut_core_restore[0].halt || srr_tb_top.dut_core_restore[0].abort ||
-            srr_tb_top.core_halted[0], {what, ": core 0 runs after the escalation"});
+      check(
+          srr_tb_top.dut_core_restore[0].halt || srr_tb_top.dut_core_restore[0].abort ||
+            srr_tb_top.core_halted[0],
+          {what, ": core 0 runs after the escalation"});
 
       // A reset ends the request
       srr_tb_top.reset();
@@ -958,8 +1018,13 @@ module srr_directed_tests;
         bit expect_escalation;
         string what;
         core = 0;
-        what = $sformatf("csr_window: %s mode, parity %0d cycles after the CSR write retires",
-                         mode_name(srr_mode_e'(mode)), delay);
+        what = $sformatf(
+            "csr_window: %s mode, parity %0d cycles after the CSR write retires",
+            mode_name(
+                srr_mode_e'(mode)
+            ),
+            delay
+        );
         begin_case(what);
         srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_system", "t_spin", 256);
         srr_tb_top.boot();
@@ -983,8 +1048,13 @@ module srr_directed_tests;
           end
         end
         expect_escalation = (vp_cycle == 0 || vp_cycle >= flag_cycle);
-        note($sformatf("%s: CSR record in cycle %0d, VP in cycle %0d, flag in cycle %0d", what,
-                       csr_cycle, vp_cycle, flag_cycle));
+        note($sformatf(
+             "%s: CSR record in cycle %0d, VP in cycle %0d, flag in cycle %0d",
+             what,
+             csr_cycle,
+             vp_cycle,
+             flag_cycle
+             ));
         if (expect_escalation) begin
           wait_escalation(200, escalated);
           check(escalated, {what, ": no escalation for an error inside the window"});
@@ -1014,8 +1084,8 @@ module srr_directed_tests;
         int unsigned vps;
         logic [31:0] count;
         string what;
-        what = $sformatf("retry_limit: %s mode, RETRY_LIMIT %0d", mode_name(srr_mode_e'(mode)),
-                         limit);
+        what =
+            $sformatf("retry_limit: %s mode, RETRY_LIMIT %0d", mode_name(srr_mode_e'(mode)), limit);
         begin_case(what);
         srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", 1024);
         srr_tb_top.reg_write(RegRetryLimit, 32'(limit));
@@ -1054,8 +1124,12 @@ module srr_directed_tests;
         bit restarted;
         bit seen;
         string what;
-        what = $sformatf("retry_limit: %s mode, RETRY_LIMIT 1, VP between two errors",
-                         mode_name(srr_mode_e'(mode)));
+        what = $sformatf(
+            "retry_limit: %s mode, RETRY_LIMIT 1, VP between two errors",
+            mode_name(
+                srr_mode_e'(mode)
+            )
+        );
         begin_case(what);
         srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", 64);
         srr_tb_top.reg_write(RegRetryLimit, 32'd1);
@@ -1148,7 +1222,7 @@ module srr_directed_tests;
       ar_mismatch_armed = 1'b1;
 
       // Flip the base register as the instruction before a load retires
-      found  = 1'b0;
+      found = 1'b0;
       waited = 0;
       while (!found && waited < 20000) begin
         @(negedge srr_tb_top.clk);
@@ -1179,8 +1253,8 @@ module srr_directed_tests;
     end
     srr_tb_top.u_tests.finish_program();
     read_register(RollbackAxi, later);
-    check(later - earlier == caught, $sformatf("%s: CNT_RB_AXI rose by %0d for %0d errors", what,
-                                              later - earlier, caught));
+    check(later - earlier == caught, $sformatf(
+          "%s: CNT_RB_AXI rose by %0d for %0d errors", what, later - earlier, caught));
     end_case(what, caught);
   endtask
 
@@ -1239,8 +1313,9 @@ module srr_directed_tests;
         end
         STEP_SECOND_STORE: begin
           // The second push of the third step is at the port
-          if (request.aw_valid && is_device_addr(request.aw.addr) &&
-              request.w.data == 32'(DeviceSteps - 2 + 100)) begin
+          if (request.aw_valid && is_device_addr(
+                  request.aw.addr
+              ) && request.w.data == 32'(DeviceSteps - 2 + 100)) begin
             parity_now(core, flag_cycle);
             injected = 1;
             return;
@@ -1249,8 +1324,8 @@ module srr_directed_tests;
         default: begin
           // Steps of the device read on the memory port
           if (device_ar_count == 3 && !ar_pending) begin
-            ar_pending = 1'b1;
-            issue_cycle = device_ar_cycle;
+            ar_pending   = 1'b1;
+            issue_cycle  = device_ar_cycle;
             vps_at_issue = vp_cycles[context_of(core)].size();
             if (step == STEP_READ_OUTSTANDING) begin
               parity_now(core, flag_cycle);
@@ -1337,8 +1412,11 @@ module srr_directed_tests;
       // Side effects exactly once, in program order
       total = srr_tb_top.u_core0.get_register(10);
       check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
-            "%s: sum of SEQUENCE reads %0d, expected %0d", what, total,
-            DeviceSteps * (DeviceSteps + 1) / 2));
+            "%s: sum of SEQUENCE reads %0d, expected %0d",
+            what,
+            total,
+            DeviceSteps * (DeviceSteps + 1) / 2
+            ));
       pushes = 0;
       sequence_reads = 0;
       size = srr_tb_top.u_periph.log_size();
@@ -1354,12 +1432,13 @@ module srr_directed_tests;
                 "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
         end else if (index % (pushes_per_step + 1) == 1 && pushes_per_step == 2) begin
           check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index + 100),
-                $sformatf("%s: access %0d is write %0d to %03x of %0d", what, index, write,
-                          offset, data));
+                $sformatf(
+                "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
         end else begin
-          check(!write && offset == PeriphSequence && data == 32'(step_index + 1), $sformatf(
-                "%s: access %0d is write %0d to %03x returning %0d", what, index, write, offset,
-                data));
+          check(
+              !write && offset == PeriphSequence && data == 32'(step_index + 1), $sformatf(
+              "%s: access %0d is write %0d to %03x returning %0d", what, index, write, offset, data
+              ));
         end
         if (write) begin
           pushes++;
@@ -1368,25 +1447,40 @@ module srr_directed_tests;
         end
       end
       check(size == (pushes_per_step + 1) * DeviceSteps, $sformatf(
-            "%s: %0d device accesses, expected %0d", what, size,
-            (pushes_per_step + 1) * DeviceSteps));
-      check(srr_tb_top.u_periph.fifo_pushes == 64'(pushes_per_step * DeviceSteps) &&
-            srr_tb_top.u_periph.reads == 64'(DeviceSteps), $sformatf("%s: %0d FIFO pushes and %0d reads", what,
-                                   srr_tb_top.u_periph.fifo_pushes, srr_tb_top.u_periph.reads));
+            "%s: %0d device accesses, expected %0d", what, size, (pushes_per_step + 1) * DeviceSteps
+            ));
+      check(
+          srr_tb_top.u_periph.fifo_pushes == 64'(pushes_per_step * DeviceSteps) &&
+            srr_tb_top.u_periph.reads == 64'(DeviceSteps),
+          $sformatf(
+          "%s: %0d FIFO pushes and %0d reads",
+          what,
+          srr_tb_top.u_periph.fifo_pushes,
+          srr_tb_top.u_periph.reads
+          ));
 
       // Memory stores around the device accesses
       for (int index = 0; index < int'(DeviceSteps); index++) begin
         logic [31:0] expected_sum;
         buffer = steps_buffer;
         expected_sum = 32'((index + 1) * (index + 2) / 2);
-        check(srr_tb_top.u_mem.read_word(buffer + 16 * index) == 32'(DeviceSteps - index) &&
-              srr_tb_top.u_mem.read_word(buffer + 16 * index + 4) ==
-              32'(DeviceSteps - index + 100) &&
-              srr_tb_top.u_mem.read_word(buffer + 16 * index + 8) == expected_sum, $sformatf(
-              "%s: memory of step %0d holds %0d %0d %0d", what, index,
-              srr_tb_top.u_mem.read_word(buffer + 16 * index),
-              srr_tb_top.u_mem.read_word(buffer + 16 * index + 4),
-              srr_tb_top.u_mem.read_word(buffer + 16 * index + 8)));
+        check(srr_tb_top.u_mem.read_word(buffer + 16 * index
+              ) == 32'(DeviceSteps - index) && srr_tb_top.u_mem.read_word(buffer + 16 * index + 4
+              ) == 32'(DeviceSteps - index + 100) && srr_tb_top.u_mem.read_word(
+              buffer + 16 * index + 8) == expected_sum, $sformatf(
+              "%s: memory of step %0d holds %0d %0d %0d",
+              what,
+              index,
+              srr_tb_top.u_mem.read_word(
+                  buffer + 16 * index
+              ),
+              srr_tb_top.u_mem.read_word(
+                  buffer + 16 * index + 4
+              ),
+              srr_tb_top.u_mem.read_word(
+                  buffer + 16 * index + 8
+              )
+              ));
       end
       end_case(what, injected);
     end
@@ -1412,8 +1506,8 @@ module srr_directed_tests;
       check(restarted, {what, ": no restart after the error during the drain handshake"});
     end
     srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
-    srr_tb_top.u_tests.expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {
-                                       what, ": journal empty"});
+    srr_tb_top.u_tests.expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {what, ": journal empty"
+                                       });
     srr_tb_top.reg_write(RegCtrl, (mode == MODE_SPLIT) ? CtrlMode : 32'h0);
 
     // Core 1 runs core 0's program from here; its golden state is the same
@@ -1463,22 +1557,23 @@ module srr_directed_tests;
     srr_tb_top.boot();
 
     // The third device load of core 0, held at its port
-    seen = 1'b0;
+    seen   = 1'b0;
     waited = 0;
     while (!seen && waited < WaitLimit) begin
       @(negedge srr_tb_top.clk);
       #1ns;
       waited++;
-      if (device_ar_count == 2 && srr_tb_top.dut_core_axi_req[0].ar_valid &&
-          is_device_addr(srr_tb_top.dut_core_axi_req[0].ar.addr)) begin
+      if (device_ar_count == 2 && srr_tb_top.dut_core_axi_req[0].ar_valid && is_device_addr(
+              srr_tb_top.dut_core_axi_req[0].ar.addr
+          )) begin
         seen = 1'b1;
       end
     end
     check(seen, {what, ": no device load waiting"});
     srr_tb_top.reg_write(RegCommand, CommandDrain);
     srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
-    check(device_ar_count == 3, $sformatf("%s: %0d device reads when drained", what,
-                                          device_ar_count));
+    check(device_ar_count == 3, $sformatf("%s: %0d device reads when drained", what, device_ar_count
+          ));
     srr_tb_top.reg_write(RegCtrl, 32'h0);
     srr_tb_top.mode = MODE_LOCKSTEP;
     srr_tb_top.reg_write(RegCommand, CommandResume);
@@ -1488,9 +1583,15 @@ module srr_directed_tests;
     total = srr_tb_top.u_core0.get_register(10);
     check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
           "%s: sum of SEQUENCE reads %0d", what, total));
-    check(srr_tb_top.u_periph.fifo_pushes == 64'(DeviceSteps) &&
-          srr_tb_top.u_periph.reads == 64'(DeviceSteps), $sformatf("%s: %0d FIFO pushes and %0d reads", what,
-                                 srr_tb_top.u_periph.fifo_pushes, srr_tb_top.u_periph.reads));
+    check(
+        srr_tb_top.u_periph.fifo_pushes == 64'(DeviceSteps) &&
+          srr_tb_top.u_periph.reads == 64'(DeviceSteps),
+        $sformatf(
+        "%s: %0d FIFO pushes and %0d reads",
+        what,
+        srr_tb_top.u_periph.fifo_pushes,
+        srr_tb_top.u_periph.reads
+        ));
     end_case(what, 0);
   endtask
 
@@ -1519,7 +1620,7 @@ module srr_directed_tests;
 
       // Reset with the drain and the device busy; every ready stays low until the first cycle
       ready_errors = 0;
-      reset_done = 1'b0;
+      reset_done   = 1'b0;
       fork
         begin
           srr_tb_top.reset(4);
@@ -1551,8 +1652,8 @@ module srr_directed_tests;
           end
         end
       join
-      check(ready_errors == 0, $sformatf("%s: %0d cycles with a ready or valid high in reset",
-                                         what, ready_errors));
+      check(ready_errors == 0, $sformatf(
+            "%s: %0d cycles with a ready or valid high in reset", what, ready_errors));
       writes_before = srr_tb_top.u_mem.write_beats;
       device_before = srr_tb_top.u_periph.side_effects;
 
@@ -1563,10 +1664,10 @@ module srr_directed_tests;
       end
       @(negedge srr_tb_top.clk);
       fork
-        srr_tb_top.u_tests.core_write(0, 32'h9000_0040, 8'd0, 3'd2, 32'h1234_5678, 4'hF,
-                                      write_resp, write_done);
-        srr_tb_top.u_tests.core_read(1, 32'h9000_0040, 8'd0, 3'd2, read_data, read_resp,
-                                     read_beats, read_last_error);
+        srr_tb_top.u_tests.core_write(0, 32'h9000_0040, 8'd0, 3'd2, 32'h1234_5678, 4'hF, write_resp,
+                                      write_done);
+        srr_tb_top.u_tests.core_read(1, 32'h9000_0040, 8'd0, 3'd2, read_data, read_resp, read_beats,
+                                     read_last_error);
         begin
           srr_tb_top.apb_override_req = '0;
           srr_tb_top.apb_override_req.psel = 1'b1;
@@ -1584,8 +1685,12 @@ module srr_directed_tests;
         end
       join
       check(pready && !pslverr && prdata == 32'h5352_0100, $sformatf(
-            "%s: APB read set up in the first cycle: PREADY %0d PSLVERR %0d PRDATA %08x", what,
-            pready, pslverr, prdata));
+            "%s: APB read set up in the first cycle: PREADY %0d PSLVERR %0d PRDATA %08x",
+            what,
+            pready,
+            pslverr,
+            prdata
+            ));
       check(write_done, {what, ": core 0 store not answered"});
       check(read_beats == 1 && !read_last_error, {what, ": core 1 load not answered"});
 
