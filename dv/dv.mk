@@ -29,10 +29,15 @@ DV_GOLDEN    := $(foreach name,$(filter-out $(DV_NO_GOLDEN),$(DV_NAMES)),\
 DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv \
                 dv/tb/srr_periph_model.sv dv/tb/srr_apb_master.sv dv/tb/srr_ref_model.sv \
                 dv/tb/srr_tests.sv dv/tb/srr_directed_tests.sv dv/tb/srr_upset_sites.sv \
-                dv/tb/srr_campaign.sv dv/tb/srr_recovery_monitor.sv dv/tb/srr_tb_top.sv
-DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt) dv/tb/srr_tb.vlt
+                dv/tb/srr_campaign.sv dv/tb/srr_recovery_monitor.sv dv/tb/srr_tb_top.sv \
+                dv/coverage/srr_cover_points.sv
+DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt) dv/tb/srr_tb.vlt dv/coverage/coverage.vlt
+# The bench always counts line and cover-point coverage, so that make coverage merges the data of
+# the test runs instead of running them again. The line counters split the core port's accept
+# vectors, which Verilator then reports as a circular bit dependency.
 DV_VFLAGS    := --cc --exe --main --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
                 --output-split 3000 --output-split-cfuncs 300 \
+                --coverage-line --coverage-user -Wno-UNOPTFLAT \
                 -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
 
 .PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
@@ -103,7 +108,8 @@ $(DV_RESULTS): $(DV_RUN)/%.result: $(DV_SIM) dv-programs dv-golden dv-force
 	@mkdir -p $(DV_RUN)
 	@args=$$(sed -e 's/#.*//' $(DV_TEST_LIST) | awk '$$1 == "$*" { $$1 = ""; print }'); \
 	  began=$$(date +%s); \
-	  (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args > $(DV_RUN)/$*.log 2>&1); \
+	  (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args \
+	    +verilator+coverage+file+$(DV_RUN)/$*.dat > $(DV_RUN)/$*.log 2>&1); \
 	  took="$$(( $$(date +%s) - began )) s"; \
 	  if grep -q "^[0-9]* passed, 0 failed$$" $(DV_RUN)/$*.log; then \
 	    echo "PASS $* ($$took)"; \
