@@ -146,7 +146,7 @@ module srr_drain_lane
 
   assign want_first = enable_i && (available > OccupancyWidth'(fetch_count)) &&
       (free_entries > BeatPointerWidth'(fetch_count));
-  assign want_second = want_first && (mode_i == MODE_LOCKSTEP) &&
+  assign want_second = want_first && (Ring == 0) && (mode_i == MODE_LOCKSTEP) &&
       (available > OccupancyWidth'(fetch_count) + OccupancyWidth'(1)) &&
       (free_entries > BeatPointerWidth'(fetch_count) + BeatPointerWidth'(1));
 
@@ -304,11 +304,11 @@ module srr_drain_lane
     end
   end
 
-  // Store decoded beats
+  // Store decoded beats; a split lane reads its own bank only
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int entry = 0; entry < BeatDepth; entry++) begin
-        decode_write[bank][entry] = decode_lane_write_i[bank] &&
+        decode_write[bank][entry] = decode_lane_write_i[bank] && (Ring == 0 || bank == Ring) &&
             (decode_lane_index_i[bank] == BeatIndexWidth'(entry));
       end
     end
@@ -333,15 +333,31 @@ module srr_drain_lane
     end
   end
 
-  // Wide beat fields need no reset; filled qualifies them
-  always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < BeatDepth; entry++) begin
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (decode_write[bank][entry]) begin
-          beat_q[entry] <= decode_lane_info_i[bank];
-        end
-      end
+  // Write the wide beat fields through a clock gate per entry. They need no reset, since filled
+  // qualifies them.
+  for (genvar entry = 0; entry < BeatDepth; entry++) begin : g_beat
+    logic              beat_clock;
+    logic              beat_write;
+    srr_journal_info_t beat_data;
+
+    assign beat_write = decode_write[0][entry] || decode_write[1][entry];
+    assign beat_data = (Ring != 0 || decode_write[1][entry]) ? decode_lane_info_i[1] :
+        decode_lane_info_i[0];
+
+    srr_clock_gate u_clock_gate (
+        .clk_i        (clk_i),
+        .enable_i     (beat_write),
+        .test_enable_i(1'b0),
+        .clk_o        (beat_clock)
+    );
+
+    srr_journal_info_t beat_field_q;
+
+    always_ff @(posedge beat_clock) begin
+      beat_field_q <= beat_data;
     end
+
+    assign beat_q[entry] = beat_field_q;
   end
 
   // Find the next transaction; a corrected address or device bit ends the burst around that beat

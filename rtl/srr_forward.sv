@@ -103,7 +103,7 @@ module srr_forward
   srr_slot_t                                                open_slot;
   srr_slot_t                                                newest_slot;
   logic                                                     older_validated;
-  logic           [JournalDepth-1:0]                        wait_slots;
+  logic                                                     older_wait;
   logic                                                     open_read;
   logic                                                     newest_read;
   logic                                                     memory_read;
@@ -115,8 +115,11 @@ module srr_forward
   logic           [    NumLoads-1:0]                        load_valid;
   srr_word_t      [    NumLoads-1:0]                        load_data_q;
   srr_word_t      [    NumLoads-1:0]                        load_data_d;
-  logic           [    NumLoads-1:0][     JournalDepth-1:0] load_wait_q;
-  logic           [    NumLoads-1:0][     JournalDepth-1:0] load_wait_d;
+  logic           [    NumLoads-1:0][   OccupancyWidth-1:0] load_wait_q;
+  logic           [    NumLoads-1:0][   OccupancyWidth-1:0] load_wait_d;
+  logic           [    NumLoads-1:0][   OccupancyWidth-1:0] load_wait_left;
+  srr_slot_t      [ NumContexts-1:0]                        ring_head_q;
+  logic           [ NumContexts-1:0][   OccupancyWidth-1:0] ring_freed;
   logic           [    NumLoads-1:0]                        load_accept;
   logic           [    NumLoads-1:0]                        load_answer;
   logic           [    NumLoads-1:0]                        load_hazard;
@@ -234,7 +237,7 @@ module srr_forward
       .open_slot_o      (open_slot),
       .newest_slot_o    (newest_slot),
       .older_validated_o(older_validated),
-      .wait_slots_o     (wait_slots)
+      .older_wait_o     (older_wait)
   );
 
   assign open_read   = |open_lanes;
@@ -309,9 +312,31 @@ module srr_forward
     );
   end
 
-  // Memory reads wait while an older validated entry still holds a needed lane
+  // Count the entries each ring frees at every edge
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring_freed
+    srr_slot_t head_advance;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_head_q[ring] <= '0;
+      end else begin
+        ring_head_q[ring] <= journal_rings_i[ring].head;
+      end
+    end
+
+    assign head_advance = (journal_rings_i[ring].head - ring_head_q[ring]) &
+        ((cfg_i.mode == MODE_SPLIT) ? SlotWidth'(JournalDepth / NumBanks - 1) :
+                                      SlotWidth'(JournalDepth - 1));
+    assign ring_freed[ring] = OccupancyWidth'(head_advance);
+  end
+
+  // Memory reads wait while an older validated entry still holds a needed lane. Entries drain in
+  // ring order, so instead of watching those slots the load counts down the entries that were
+  // validated at its lookup, the older entry among them.
   for (genvar load = 0; load < NumLoads; load++) begin : g_issue
-    assign load_hazard[load] = |(load_wait_q[load] & slot_written);
+    assign load_wait_left[load] = (load_wait_q[load] > ring_freed[load_context[load]]) ?
+        load_wait_q[load] - ring_freed[load_context[load]] : '0;
+    assign load_hazard[load] = load_wait_left[load] != '0;
     assign issue_candidate[load] = load_valid[load] & load_q[load].memory_issue &
         ~load_hazard[load] & ~load_squash[load];
     assign load_word_addr[load] = load_q[load].word_addr;
@@ -415,7 +440,7 @@ module srr_forward
   for (genvar load = 0; load < NumLoads; load++) begin : g_state
     always_comb begin
       load_d[load] = load_q[load];
-      load_wait_d[load] = load_wait_q[load];
+      load_wait_d[load] = load_wait_left[load];
       if (open_grant[load]) begin
         load_d[load].open_request = 1'b0;
       end
@@ -456,14 +481,15 @@ module srr_forward
         load_d[load].memory_issue = memory_read & ~memory_bypass_taken;
         load_d[load].memory_pending = memory_read;
         load_d[load].resp = AxiRespOkay;
-        load_wait_d[load] = memory_bypass_taken ? '0 : wait_slots;
+        load_wait_d[load] = (older_wait && !memory_bypass_taken) ?
+            journal_rings_i[core_context[lookup_core]].validated_count : '0;
       end
     end
 
     assign load_valid[load] = load_q[load].valid;
     assign load_enable[load] = load_accept[load] | load_answer[load] | load_squash[load] |
         open_grant[load] | newest_grant[load] | open_arrive[load] | newest_arrive[load] |
-        memory_issued[load] | memory_arrive[load];
+        memory_issued[load] | memory_arrive[load] | (load_wait_q[load] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -525,7 +551,6 @@ module srr_forward
   always_comb begin
     forward_journal_slot_hold_o = '0;
     for (int load = 0; load < int'(NumLoads); load++) begin
-      forward_journal_slot_hold_o |= load_wait_q[load];
       if (load_valid[load] && load_q[load].open_request) begin
         forward_journal_slot_hold_o[load_q[load].open_slot[SlotIndexWidth-1:0]] = 1'b1;
       end
@@ -594,7 +619,9 @@ module srr_forward
   // Sink inputs that forwarding does not use
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^{journal_rings_i, cfg_i.interval, cfg_i.watermark, cfg_i.retry_limit,
+    unused_inputs = ^{journal_rings_i[0].start, journal_rings_i[0].tail, journal_rings_i[0].count,
+                      journal_rings_i[1].start, journal_rings_i[1].tail, journal_rings_i[1].count,
+                      cfg_i.interval, cfg_i.watermark, cfg_i.retry_limit,
                       cfg_i.boot_addr, cfg_i.region};
     for (int slot = 0; slot < int'(JournalDepth); slot++) begin
       unused_inputs ^= ^{journal_tags_i[slot].device, journal_tags_i[slot].newer_open,

@@ -16,7 +16,7 @@ module srr_forward_select
     output srr_slot_t                    open_slot_o,
     output srr_slot_t                    newest_slot_o,
     output logic                         older_validated_o,
-    output logic      [JournalDepth-1:0] wait_slots_o
+    output logic                         older_wait_o
 );
 
   logic      [JournalDepth-1:0] open_hit;
@@ -26,6 +26,7 @@ module srr_forward_select
   srr_strb_t                    inflight_lanes;
   srr_strb_t                    open_mask;
   srr_strb_t                    newest_mask;
+  srr_strb_t                    older_mask;
 
   // Classify matched slots with the live tags
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_hit
@@ -60,8 +61,12 @@ module srr_forward_select
 
   // Find older validated entries that still hold a memory lane
   assign older_validated_o = |older_hit;
-  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_wait
-    assign wait_slots_o[slot] = older_hit[slot] & |(tags_i[slot].mask & memory_lanes_o);
+  always_comb begin
+    older_mask = '0;
+    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
+      older_mask |= older_hit[slot] ? tags_i[slot].mask : '0;
+    end
   end
+  assign older_wait_o = |(older_mask & memory_lanes_o);
 
 endmodule

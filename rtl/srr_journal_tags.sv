@@ -32,56 +32,106 @@ module srr_journal_tags
 );
 
   localparam int unsigned RingDepthSplit = JournalDepth / NumBanks;
+  localparam int unsigned Rows = JournalDepth / NumBanks;
 
-  logic           [JournalDepth-1:0]                    written_q;
-  logic           [JournalDepth-1:0]                    validated_q;
-  logic           [JournalDepth-1:0]                    newer_open_q;
-  logic           [JournalDepth-1:0]                    newer_validated_q;
-  srr_word_addr_t [JournalDepth-1:0]                    word_addr_q;
-  srr_strb_t      [JournalDepth-1:0]                    mask_q;
-  logic           [JournalDepth-1:0]                    device_q;
-  logic           [JournalDepth-1:0]                    parity_q;
+  logic           [JournalDepth-1:0]                   written_q;
+  logic           [JournalDepth-1:0]                   validated_q;
+  logic           [JournalDepth-1:0]                   newer_open_q;
+  logic           [JournalDepth-1:0]                   newer_validated_q;
+  srr_word_addr_t [JournalDepth-1:0]                   word_addr_q;
+  srr_strb_t      [JournalDepth-1:0]                   mask_q;
+  logic           [JournalDepth-1:0]                   device_q;
+  logic           [JournalDepth-1:0]                   parity_q;
 
-  logic           [JournalDepth-1:0]                    slot_ring;
-  srr_slot_t      [JournalDepth-1:0]                    slot_position;
-  logic           [JournalDepth-1:0]                    land_here;
-  logic           [JournalDepth-1:0]                    freed;
-  logic           [JournalDepth-1:0]                    parity_error;
-  logic           [JournalDepth-1:0]                    state_mismatch;
-  logic                                                 land_parity;
+  logic           [JournalDepth-1:0]                   slot_ring;
+  logic           [JournalDepth-1:0]                   land_here;
+  logic           [JournalDepth-1:0]                   freed;
+  logic           [JournalDepth-1:0]                   parity_error;
+  logic           [JournalDepth-1:0]                   state_mismatch;
+  logic                                                land_parity;
 
-  srr_slot_t      [ NumContexts-1:0]                    position_mask;
-  srr_slot_t      [ NumContexts-1:0][DrainBurstMax-1:0] free_position;
+  srr_slot_t      [ NumContexts-1:0]                   position_mask;
+  logic           [ NumContexts-1:0][JournalDepth-1:0] occupied_range;
+  logic           [ NumContexts-1:0][JournalDepth-1:0] validated_range;
+  logic           [ NumContexts-1:0][JournalDepth-1:0] freed_range;
+  logic           [JournalDepth-1:0]                   slot_occupied;
+  logic           [JournalDepth-1:0]                   slot_validated;
+
+  logic           [    NumBanks-1:0]                   bank_parity_open;
+  logic           [    NumBanks-1:0]                   bank_parity_validated;
+  logic           [    NumBanks-1:0]                   bank_state_error;
+  srr_word_addr_t [    NumBanks-1:0]                   bank_parity_word_addr;
 
   assign land_parity = srr_tag_parity(land_word_addr_i, land_mask_i, land_device_i);
 
   // Place every slot in its ring
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_place
     assign slot_ring[slot] = (mode_i == MODE_SPLIT) ? 1'(slot % NumBanks) : 1'b0;
-    assign slot_position[slot] = (mode_i == MODE_SPLIT) ? SlotWidth'(slot / NumBanks) :
-        SlotWidth'(slot);
   end
 
-  // Name the positions freed at this edge
-  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_free_position
+  // Decode the pointers of each ring into position ranges, shared by all slots of the ring
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_range
+    localparam int unsigned Positions = (ring == 0) ? JournalDepth : RingDepthSplit;
+
+    srr_ring_t pointers;
+    logic [2:0] free_amount;
+    srr_slot_t free_end;
+    logic occupied_wraps;
+    logic validated_wraps;
+    logic free_wraps;
+
+    assign pointers = rings_i[ring];
     assign position_mask[ring] = (mode_i == MODE_SPLIT) ? SlotWidth'(RingDepthSplit - 1) :
         SlotWidth'(JournalDepth - 1);
-    for (genvar offset = 0; offset < DrainBurstMax; offset++) begin : g_offset
-      assign free_position[ring][offset] =
-          (rings_i[ring].head + SlotWidth'(offset)) & position_mask[ring];
+
+    // Clamp the free count to one burst, as the drain never frees more
+    assign free_amount = (free_count_i[ring] > 3'(DrainBurstMax)) ? 3'(DrainBurstMax) :
+        free_count_i[ring];
+    assign free_end = (pointers.head + SlotWidth'(free_amount)) & position_mask[ring];
+    assign occupied_wraps = !(pointers.head < pointers.tail);
+    assign validated_wraps = !(pointers.head < pointers.start);
+    assign free_wraps = !(pointers.head < free_end);
+
+    for (genvar position = 0; position < JournalDepth; position++) begin : g_position
+      if (position < Positions) begin : g_used
+        logic after_head;
+        logic before_tail;
+        logic before_start;
+        logic before_free_end;
+
+        // The compares of the last position are constant, which synthesis folds
+        // verilator lint_off CMPCONST
+        assign after_head = SlotWidth'(position) >= pointers.head;
+        assign before_tail = SlotWidth'(position) < pointers.tail;
+        assign before_start = SlotWidth'(position) < pointers.start;
+        assign before_free_end = SlotWidth'(position) < free_end;
+        // verilator lint_on CMPCONST
+
+        assign occupied_range[ring][position] = (pointers.count != '0) &&
+            (occupied_wraps ? (after_head || before_tail) : (after_head && before_tail));
+        assign validated_range[ring][position] = (pointers.validated_count != '0) &&
+            (validated_wraps ? (after_head || before_start) : (after_head && before_start));
+        assign freed_range[ring][position] = free_valid_i[ring] && (free_amount != '0) &&
+            (free_wraps ? (after_head || before_free_end) : (after_head && before_free_end));
+      end else begin : g_unused
+        assign occupied_range[ring][position]  = 1'b0;
+        assign validated_range[ring][position] = 1'b0;
+        assign freed_range[ring][position]     = 1'b0;
+      end
     end
   end
 
-  always_comb begin
-    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
-      freed[slot] = 1'b0;
-      for (int offset = 0; offset < int'(DrainBurstMax); offset++) begin
-        if (free_valid_i[slot_ring[slot]] && (3'(offset) < free_count_i[slot_ring[slot]]) &&
-            (free_position[slot_ring[slot]][offset] == slot_position[slot])) begin
-          freed[slot] = 1'b1;
-        end
-      end
-    end
+  // Look up each slot at its ring position
+  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_lookup
+    localparam int unsigned SplitRing = slot % NumBanks;
+    localparam int unsigned SplitPosition = slot / NumBanks;
+
+    assign freed[slot] = (mode_i == MODE_SPLIT) ? freed_range[SplitRing][SplitPosition] :
+        freed_range[0][slot];
+    assign slot_occupied[slot] = (mode_i == MODE_SPLIT) ?
+        occupied_range[SplitRing][SplitPosition] : occupied_range[0][slot];
+    assign slot_validated[slot] = (mode_i == MODE_SPLIT) ?
+        validated_range[SplitRing][SplitPosition] : validated_range[0][slot];
   end
 
   // Update the flags of every entry
@@ -184,63 +234,47 @@ module srr_journal_tags
   end
 
   // Check written and validated against the pointer ranges
-  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_state
-    srr_ring_t ring;
-    srr_slot_t position;
-    logic      after_head;
-    logic      before_tail;
-    logic      before_start;
-    logic      occupied;
-    logic      validated;
+  assign state_mismatch = (written_q ^ slot_occupied) | (validated_q ^ slot_validated);
 
-    assign ring = rings_i[slot_ring[slot]];
-    assign position = slot_position[slot];
-    assign after_head = position >= ring.head;
-    assign before_tail = position < ring.tail;
-    assign before_start = position < ring.start;
+  // Reduce the checks per bank with OR trees, then give each ring the banks it owns. Several
+  // failing entries OR their addresses together, while one upset names its entry.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_reduce
+    logic [Rows-1:0] bank_parity_error;
+    logic [Rows-1:0] bank_validated;
+    logic [Rows-1:0] bank_state_mismatch;
 
-    always_comb begin
-      if (ring.count == '0) begin
-        occupied = 1'b0;
-      end else if (ring.head < ring.tail) begin
-        occupied = after_head & before_tail;
-      end else begin
-        occupied = after_head | before_tail;
-      end
-
-      if (ring.validated_count == '0) begin
-        validated = 1'b0;
-      end else if (ring.head < ring.start) begin
-        validated = after_head & before_start;
-      end else begin
-        validated = after_head | before_start;
-      end
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      assign bank_parity_error[row] = parity_error[row*NumBanks+bank];
+      assign bank_validated[row] = validated_q[row*NumBanks+bank];
+      assign bank_state_mismatch[row] = state_mismatch[row*NumBanks+bank];
     end
 
-    assign state_mismatch[slot] = (written_q[slot] != occupied) || (validated_q[slot] != validated);
-  end
-
-  // Reduce the checks per ring with OR trees. Several failing entries OR their addresses
-  // together, while one upset names its entry.
-  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_reduce
-    logic [JournalDepth-1:0] member;
-    logic [JournalDepth-1:0] parity_hit;
-
-    for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_member
-      assign member[slot] = slot_ring[slot] == 1'(ring);
-    end
-
-    assign parity_hit = parity_error & member;
-    assign parity_open_error_o[ring] = |(parity_hit & ~validated_q);
-    assign parity_validated_error_o[ring] = |(parity_hit & validated_q);
-    assign state_error_o[ring] = |(state_mismatch & member);
+    assign bank_parity_open[bank] = |(bank_parity_error & ~bank_validated);
+    assign bank_parity_validated[bank] = |(bank_parity_error & bank_validated);
+    assign bank_state_error[bank] = |bank_state_mismatch;
 
     for (genvar bit_index = 0; bit_index < WordAddrWidth; bit_index++) begin : g_address
-      logic [JournalDepth-1:0] address_bit;
-      for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_slot
-        assign address_bit[slot] = word_addr_q[slot][bit_index];
+      logic [Rows-1:0] address_bit;
+      for (genvar row = 0; row < Rows; row++) begin : g_row
+        assign address_bit[row] = word_addr_q[row*NumBanks+bank][bit_index];
       end
-      assign parity_word_addr_o[ring][bit_index] = |(parity_hit & address_bit);
+      assign bank_parity_word_addr[bank][bit_index] = |(bank_parity_error & address_bit);
+    end
+  end
+
+  // Lockstep ring 0 owns both banks, split ring r owns bank r
+  always_comb begin
+    if (mode_i == MODE_SPLIT) begin
+      parity_open_error_o = bank_parity_open;
+      parity_validated_error_o = bank_parity_validated;
+      parity_word_addr_o = bank_parity_word_addr;
+      state_error_o = bank_state_error;
+    end else begin
+      parity_open_error_o = {1'b0, |bank_parity_open};
+      parity_validated_error_o = {1'b0, |bank_parity_validated};
+      parity_word_addr_o[0] = bank_parity_word_addr[0] | bank_parity_word_addr[1];
+      parity_word_addr_o[1] = '0;
+      state_error_o = {1'b0, |bank_state_error};
     end
   end
 

@@ -24,6 +24,38 @@ gates=$(echo "$totals" | awk '$3 ~ /^sg13g2_lgcp/ {s += $1} END {print s + 0}')
 echo "synth: cells $cells, flops $flops, clock gates $gates"
 echo "synth: RAM macros: $macros"
 
+# Sum the local counts of every kept module into its unit, found by instance path
+units=$(awk '
+  /^=== / { path = $2; sub(/^[^$]*\$/, "", path); local = (path != "design"); next }
+  local && $2 ~ /^[0-9.eE+-]+$/ && $3 ~ /^(sg13g2_|RM_IHPSG13_)/ {
+    unit = "top and reset synchronizer"
+    if (path ~ /^srr_top\.u_journal\.u_tags/) unit = "journal tag array"
+    else if (path ~ /^srr_top\.u_journal/) unit = "journal pipeline and banks"
+    else if (path ~ /^srr_top\.u_forward/) unit = "load forwarding"
+    else if (path ~ /^srr_top\.u_drain/) unit = "drain engine"
+    else if (path ~ /^srr_top\.u_mem_port/) unit = "memory port"
+    else if (path ~ /^srr_top\.(g_port|u_lockstep_axi)/) unit = "core ports and lockstep mirror"
+    else if (path ~ /^srr_top\.u_commit_if/) unit = "commit interface"
+    else if (path ~ /^srr_top\.u_checkpoint/) unit = "register checkpoint"
+    else if (path ~ /^srr_top\.u_sequencer/) unit = "recovery sequencer"
+    else if (path ~ /^srr_top\.u_apb_regs/) unit = "APB registers"
+    cells[unit] += $1
+    if ($3 ~ /^sg13g2_(dfrbp|sdfbbp|dllr|dlh)/) flops[unit] += $1
+    if ($3 ~ /^sg13g2_lgcp/) gates[unit] += $1
+  }
+  END { for (unit in cells) printf "%s|%d|%d|%d\n", unit, cells[unit], flops[unit], gates[unit] }
+' "$stat" | sort -t'|' -k2,2 -n -r)
+[ -n "$units" ] || { echo "synth: FAILED, no module sections in $stat"; exit 1; }
+unit_cells=$(echo "$units" | awk -F'|' '{s += $2} END {print s}')
+unit_flops=$(echo "$units" | awk -F'|' '{s += $3} END {print s}')
+if [ "$unit_cells" != "$cells" ] || [ "$unit_flops" != "$flops" ]; then
+  echo "synth: FAILED, units sum to $unit_cells cells and $unit_flops flops"
+  exit 1
+fi
+echo "synth: cells and flops per unit"
+printf 'synth:   %-32s %8s %7s %6s\n' unit cells flops gates
+echo "$units" | awk -F'|' '{printf "synth:   %-32s %8d %7d %6d\n", $1, $2, $3, $4}'
+
 timing=$build/timing_slow.txt
 [ -s "$timing" ] || { echo "synth: FAILED, missing $timing"; exit 1; }
 wns=$(awk '/^worst slack/ {print $NF; exit}' "$timing")

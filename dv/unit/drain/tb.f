@@ -1,6 +1,7 @@
 rtl/srr_pkg.sv
 rtl/srr_hsiao_pkg.sv
 rtl/srr_hsiao_dec.sv
+rtl/srr_clock_gate.sv
 rtl/srr_drain_lane.sv
 rtl/srr_drain.sv
 rtl/srr_mem_port_skid.sv

@@ -265,7 +265,16 @@ module srr_forward_tb
     end
   end
 
-  assign rings = '0;
+  // Drive the ring pointers from the model
+  always_comb begin
+    for (int ctx = 0; ctx < int'(NumContexts); ctx++) begin
+      rings[ctx].head = SlotWidth'(head[ctx] % longint'(ring_size()));
+      rings[ctx].start = SlotWidth'(start[ctx] % longint'(ring_size()));
+      rings[ctx].tail = SlotWidth'(tail[ctx] % longint'(ring_size()));
+      rings[ctx].count = OccupancyWidth'(tail[ctx] - head[ctx]);
+      rings[ctx].validated_count = OccupancyWidth'(start[ctx] - head[ctx]);
+    end
+  end
 
   // Clear the model
   task automatic clear_model();
