@@ -230,6 +230,8 @@ module srr_forward
       .lanes_i          (journal_forward_lookup_i.lanes),
       .inflight_lanes_i (journal_forward_lookup_i.inflight_lanes),
       .match_i          (journal_forward_lookup_match_i),
+      .open_slot_i      (journal_forward_lookup_i.open_slot),
+      .open_mask_i      (journal_forward_lookup_i.open_mask),
       .tags_i           (journal_tags_i),
       .open_lanes_o     (open_lanes),
       .newest_lanes_o   (newest_lanes),

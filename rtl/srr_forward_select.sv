@@ -9,6 +9,8 @@ module srr_forward_select
     input  srr_strb_t                    lanes_i,
     input  srr_strb_t                    inflight_lanes_i,
     input  logic      [JournalDepth-1:0] match_i,
+    input  srr_slot_t                    open_slot_i,
+    input  srr_strb_t                    open_mask_i,
     input  srr_tag_t  [JournalDepth-1:0] tags_i,
     output srr_strb_t                    open_lanes_o,
     output srr_strb_t                    newest_lanes_o,
@@ -19,45 +21,41 @@ module srr_forward_select
     output logic                         older_wait_o
 );
 
-  logic      [JournalDepth-1:0] open_hit;
   logic      [JournalDepth-1:0] newest_hit;
   logic      [JournalDepth-1:0] older_hit;
   srr_strb_t                    needed_lanes;
   srr_strb_t                    inflight_lanes;
-  srr_strb_t                    open_mask;
   srr_strb_t                    newest_mask;
   srr_strb_t                    older_mask;
 
-  // Classify matched slots with the live tags
+  // Classify matched validated slots with the live tags. The journal's match stage already
+  // selects the open entry for its stores, and hands the same slot and mask over with the load.
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_hit
     logic live;
     assign live = match_i[slot] & tags_i[slot].written & ~device_i;
-    assign open_hit[slot] = live & ~tags_i[slot].validated;
     assign newest_hit[slot] = live & tags_i[slot].validated & ~tags_i[slot].newer_validated;
     assign older_hit[slot] = live & tags_i[slot].validated & tags_i[slot].newer_validated;
   end
 
   // Reduce masks and encode slots
   always_comb begin
-    open_mask = '0;
-    newest_mask = '0;
-    open_slot_o = '0;
+    newest_mask   = '0;
     newest_slot_o = '0;
     for (int slot = 0; slot < int'(JournalDepth); slot++) begin
-      open_mask |= open_hit[slot] ? tags_i[slot].mask : '0;
       newest_mask |= newest_hit[slot] ? tags_i[slot].mask : '0;
-      open_slot_o |= open_hit[slot] ? SlotWidth'(slot) : '0;
       newest_slot_o |= newest_hit[slot] ? SlotWidth'(slot) : '0;
     end
   end
 
+  assign open_slot_o = open_slot_i;
+
   // Pick a source per lane
   assign needed_lanes = device_i ? '0 : lanes_i;
   assign inflight_lanes = needed_lanes & inflight_lanes_i;
-  assign open_lanes_o = needed_lanes & ~inflight_lanes & open_mask;
-  assign newest_lanes_o = needed_lanes & ~inflight_lanes & ~open_mask & newest_mask;
+  assign open_lanes_o = needed_lanes & ~inflight_lanes & open_mask_i;
+  assign newest_lanes_o = needed_lanes & ~inflight_lanes & ~open_mask_i & newest_mask;
   assign memory_lanes_o = device_i ? lanes_i :
-      needed_lanes & ~(inflight_lanes_i | open_mask | newest_mask);
+      needed_lanes & ~(inflight_lanes_i | open_mask_i | newest_mask);
 
   // Find older validated entries that still hold a memory lane
   assign older_validated_o = |older_hit;

@@ -391,7 +391,9 @@ module srr_journal
           word_addr: match_q.word_addr,
           lanes: match_q.strb,
           inflight_lanes: match_q.base_mask,
-          inflight_data: match_q.base_data
+          inflight_data: match_q.base_data,
+          open_slot: open_slot,
+          open_mask: open_mask
       };
   assign journal_forward_lookup_match_o = match_vector_q;
 

@@ -239,6 +239,8 @@ package srr_pkg;
     srr_strb_t      lanes;
     srr_strb_t      inflight_lanes;
     srr_word_t      inflight_data;
+    srr_slot_t      open_slot;
+    srr_strb_t      open_mask;
   } srr_load_lookup_t;
 
   // Journal word as the decoders see it

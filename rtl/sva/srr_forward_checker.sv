@@ -47,8 +47,10 @@ module srr_forward_checker
   localparam int unsigned OutstandingWidth = 4;
   localparam int unsigned OrderWidth = $clog2(LoadsPerCore);
 
-  logic [JournalDepth-1:0] open_matches;
-  logic [JournalDepth-1:0] newest_matches;
+  logic      [JournalDepth-1:0] open_matches;
+  logic      [JournalDepth-1:0] newest_matches;
+  srr_strb_t                    open_mask_expected;
+  srr_slot_t                    open_slot_expected;
 
   // Lookup handshake
   a_lookup_stable :
@@ -82,6 +84,24 @@ module srr_forward_checker
       $onehot0(
       newest_matches
   ));
+
+  // The open slot and mask handed over with the load are those of the open match
+  always_comb begin
+    open_mask_expected = '0;
+    open_slot_expected = '0;
+    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
+      if (open_matches[slot]) begin
+        open_mask_expected |= journal_tags_i[slot].mask;
+        open_slot_expected |= SlotWidth'(slot);
+      end
+    end
+  end
+
+  a_open_handover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    journal_forward_lookup_valid_i && !journal_forward_lookup_i.device |->
+      journal_forward_lookup_i.open_mask == open_mask_expected &&
+      (open_matches == '0 || journal_forward_lookup_i.open_slot == open_slot_expected));
 
   // Load table never overflows
   a_table_room :

@@ -318,10 +318,11 @@ module srr_forward_tb
   endtask
 
   // Build the expected answer of a load from the model, newest byte first
-  function automatic expect_t build_load(int core, bit device, srr_word_addr_t word_addr,
-                                         srr_strb_t lanes, output srr_strb_t inflight_lanes,
-                                         output srr_word_t inflight_data,
-                                         output logic [Depth-1:0] match);
+  function automatic expect_t build_load(
+      int core, bit device, srr_word_addr_t word_addr, srr_strb_t lanes,
+      output srr_strb_t inflight_lanes, output srr_word_t inflight_data,
+      output logic [Depth-1:0] match, output srr_slot_t open_slot_found,
+      output srr_strb_t open_mask_found);
     expect_t load;
     int ctx;
     int open_slot;
@@ -363,6 +364,10 @@ module srr_forward_tb
         end
       end
     end
+
+    // Hand over the open entry as the journal's match stage selects it
+    open_slot_found = open_slot < 0 ? '0 : SlotWidth'(open_slot);
+    open_mask_found = open_mask;
 
     // Collect the newest in-flight byte per lane
     foreach (inflight[ctx][index]) begin
@@ -731,6 +736,8 @@ module srr_forward_tb
     srr_strb_t next_inflight_lanes;
     srr_word_t next_inflight_data;
     logic [Depth-1:0] next_match;
+    srr_slot_t next_open_slot;
+    srr_strb_t next_open_mask;
 
     // Sample the outputs of the cycle that ends now
     hold = slot_hold;
@@ -933,7 +940,9 @@ module srr_forward_tb
             draw_lanes(),
             next_inflight_lanes,
             next_inflight_data,
-            next_match
+            next_match,
+            next_open_slot,
+            next_open_mask
         );
         presented = next_load;
         presenting = 1'b1;
@@ -946,6 +955,8 @@ module srr_forward_tb
         lookup.inflight_lanes <= next_inflight_lanes;
         lookup.inflight_data <= next_inflight_data;
         lookup_match <= next_match;
+        lookup.open_slot <= next_open_slot;
+        lookup.open_mask <= next_open_mask;
       end
     end
     if (!next_present) begin
