@@ -277,9 +277,11 @@ loads per core in its load table.
    * - Cycle
      - Action
    * - L
-     - Each needed lane picks its source with the live tags: in-flight bytes, else the open
-       entry, else the newest validated entry if its mask has the lane, else memory. The chosen
-       slots are recorded and held. A memory read can be issued at once when no older validated
+     - Each needed lane picks its source: in-flight bytes, else the open entry, else the newest
+       validated entry if its mask has the lane, else memory. The open entry's slot and mask come
+       with the load from the journal's match stage, which selects them for its stores anyway.
+       The newest validated entry is selected here with the live tags. The chosen slots are
+       recorded and held. A memory read can be issued at once when no older validated
        entry matches.
    * - L+1
      - The read requests are presented to the banks, one per bank per cycle.
@@ -308,8 +310,11 @@ loads per core in its load table.
      - R arrival at forwarding + 1 (4 with memory answering in 2)
 
 A lane that would come from memory while an older validated entry of the word still holds that
-byte makes the load wait. The load re-checks the written bit of those slots in each cycle and
-reads memory once they have drained. Device loads take all lanes from memory with AxCACHE 0, and
+byte makes the load wait. Because entries drain in ring order, the load records the ring's
+validated count at the lookup and counts it down by the entries the ring frees, read from the
+movement of its head. It reads memory once the count reaches zero, which is when every entry
+validated at the lookup, the older entry among them, has drained. This can wait longer than the
+older entry alone needs, and it holds no slot. Device loads take all lanes from memory with AxCACHE 0, and
 their reads are issued only when the sequencer releases them at the port. Forwarding reports a
 decode as busy for the sequencer from the read request of an open entry until its decode.
 

@@ -85,6 +85,7 @@ module srr_forward_tb
   // Forwarding ports
   logic                                lookup_valid;
   srr_load_lookup_t                    lookup;
+  srr_load_lookup_t                    lookup_presented;
   logic              [      Depth-1:0] lookup_match;
   logic                                lookup_ready;
   srr_tag_t          [      Depth-1:0] tags;
@@ -164,7 +165,7 @@ module srr_forward_tb
       .rst_ni                           (rst_n),
       .cfg_i                            (cfg),
       .journal_forward_lookup_valid_i   (lookup_valid),
-      .journal_forward_lookup_i         (lookup),
+      .journal_forward_lookup_i         (lookup_presented),
       .journal_forward_lookup_match_i   (lookup_match),
       .forward_journal_lookup_ready_o   (lookup_ready),
       .journal_tags_i                   (tags),
@@ -265,6 +266,20 @@ module srr_forward_tb
     end
   end
 
+  // Select the open entry of the lookup from its match and the live tags, as the journal's match
+  // stage does
+  always_comb begin
+    lookup_presented = lookup;
+    lookup_presented.open_slot = '0;
+    lookup_presented.open_mask = '0;
+    for (int slot = 0; slot < int'(Depth); slot++) begin
+      if (lookup_match[slot] && tags[slot].written && !tags[slot].validated) begin
+        lookup_presented.open_slot |= SlotWidth'(slot);
+        lookup_presented.open_mask |= tags[slot].mask;
+      end
+    end
+  end
+
   // Drive the ring pointers from the model
   always_comb begin
     for (int ctx = 0; ctx < int'(NumContexts); ctx++) begin
@@ -318,11 +333,10 @@ module srr_forward_tb
   endtask
 
   // Build the expected answer of a load from the model, newest byte first
-  function automatic expect_t build_load(
-      int core, bit device, srr_word_addr_t word_addr, srr_strb_t lanes,
-      output srr_strb_t inflight_lanes, output srr_word_t inflight_data,
-      output logic [Depth-1:0] match, output srr_slot_t open_slot_found,
-      output srr_strb_t open_mask_found);
+  function automatic expect_t build_load(int core, bit device, srr_word_addr_t word_addr,
+                                         srr_strb_t lanes, output srr_strb_t inflight_lanes,
+                                         output srr_word_t inflight_data,
+                                         output logic [Depth-1:0] match);
     expect_t load;
     int ctx;
     int open_slot;
@@ -364,10 +378,6 @@ module srr_forward_tb
         end
       end
     end
-
-    // Hand over the open entry as the journal's match stage selects it
-    open_slot_found = open_slot < 0 ? '0 : SlotWidth'(open_slot);
-    open_mask_found = open_mask;
 
     // Collect the newest in-flight byte per lane
     foreach (inflight[ctx][index]) begin
@@ -736,8 +746,6 @@ module srr_forward_tb
     srr_strb_t next_inflight_lanes;
     srr_word_t next_inflight_data;
     logic [Depth-1:0] next_match;
-    srr_slot_t next_open_slot;
-    srr_strb_t next_open_mask;
 
     // Sample the outputs of the cycle that ends now
     hold = slot_hold;
@@ -940,9 +948,7 @@ module srr_forward_tb
             draw_lanes(),
             next_inflight_lanes,
             next_inflight_data,
-            next_match,
-            next_open_slot,
-            next_open_mask
+            next_match
         );
         presented = next_load;
         presenting = 1'b1;
@@ -955,8 +961,6 @@ module srr_forward_tb
         lookup.inflight_lanes <= next_inflight_lanes;
         lookup.inflight_data <= next_inflight_data;
         lookup_match <= next_match;
-        lookup.open_slot <= next_open_slot;
-        lookup.open_mask <= next_open_mask;
       end
     end
     if (!next_present) begin
