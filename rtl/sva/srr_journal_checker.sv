@@ -113,13 +113,24 @@ module srr_journal_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake_keep && intake_store |-> !inflight_full);
 
-  // Lookup handshake holds until forwarding takes the load
+  // Lookup handshake holds until forwarding takes the load. The open slot and mask follow the
+  // live tags, as the match vector's other classes do in forwarding.
   a_lookup_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     journal_forward_lookup_valid_o && !forward_journal_lookup_ready_i &&
     !seq_journal_discard_i[match_ring]
     |=> journal_forward_lookup_valid_o && $stable(
-      journal_forward_lookup_o
+      journal_forward_lookup_o.core
+  ) && $stable(
+      journal_forward_lookup_o.device
+  ) && $stable(
+      journal_forward_lookup_o.word_addr
+  ) && $stable(
+      journal_forward_lookup_o.lanes
+  ) && $stable(
+      journal_forward_lookup_o.inflight_lanes
+  ) && $stable(
+      journal_forward_lookup_o.inflight_data
   ) && $stable(
       journal_forward_lookup_match_o
   ));

@@ -56,7 +56,7 @@ make lint elab test
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make perf` | Commit-rate loss at interval 256 in both modes |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
-| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
+| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts in total and per unit and slow-corner setup timing (outside CI) |
 
 On a clean clone `make lint elab test` passes: lint and elaboration are clean, the seven unit
 testbenches pass, and 17 of the 21 top-level runs pass while the other four are the known
@@ -77,10 +77,11 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
-| Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | @CELLS@ | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | @FLOPS@ | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | @SLACK@ ns | yes | `make synth` |
 
+@UNITS@
 The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
 (`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
 
@@ -93,7 +94,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
-| Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
+| Cells @CELLS@ and flops @FLOPS@ against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
@@ -115,6 +116,6 @@ as KNOWN without failing.
 | `dv/` | The top-level testbench (`tb/`), programs (`tests/cases/`) and unit testbenches (`unit/`) |
 | `model/` | Murphi models of the validate, drain and rollback protocol and of the insert and lookup pipeline |
 | `doc/` | Specification, architecture and design review, in reStructuredText |
-| `syn/` | OpenROAD-flow configuration, constraints and the timing report script |
+| `syn/` | OpenROAD-flow configuration, constraints, and the timing and per-unit report scripts |
 | `sw/` | C register header |
 | `scripts/` | Hsiao table generator, golden-state extraction, elaboration check, model runner |
