@@ -489,7 +489,7 @@ Budgets
    * - Clock
      - 10.4 ns
      - Two-stage match (compare, then one-hot select), SRAM output registered before the
-       decoders, forwarding merge in a separate stage. ``make synth`` reports +1.95 ns of setup
+       decoders, forwarding merge in a separate stage. ``make synth`` reports +1.98 ns of setup
        slack at the slow corner before placement.
    * - Recovery
      - 48 cycles
@@ -508,11 +508,12 @@ Budgets
      - 2 banks of 64 rows by 40 bits
    * - Flops
      - About 16,500
-     - 21,397 flops after ``make synth``
+     - 20,930 flops after ``make synth``
    * - Cells
      - About 55,000
-     - 127,355 after ``make synth``, with 256 clock gates and the two macros, far above the
-       budget. The layout runs at a journal depth of 32, as planned for a design of this size.
+     - 117,125 after ``make synth``, with 272 clock gates and the two macros, far above the
+       budget. The README breaks the figures down by unit. The layout runs at a journal depth of
+       32, as planned for a design of this size.
 
 Where the rules sit
 -------------------

@@ -145,11 +145,12 @@ Findings
        flop, so the design comes to about 65,000 cells, past the 40,000 at which a reduced-size
        layout is allowed.
      - Medium
-     - Wide word registers (tag fields, checkpoint slots) are written through
+     - Wide word registers (tag fields, checkpoint slots, drain beat buffers) are written through
        ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs at
        a journal depth of 32 from the same config.
-     - ``make synth``: 127,355 cells, 21,397 flops, 256 clock gates and the two macros. The
-       cell count is far above the plan's figure and stands in the README's known issues.
+     - ``make synth``: 117,125 cells, 20,930 flops, 272 clock gates and the two macros, with a
+       table per unit. The cell count is far above the plan's figure, mostly per-entry compare
+       and parity logic of the tag array, and stands in the README's known issues.
        ``make pnr`` has not been run.
    * - R13
      - One program run per injection at about 30,000 cycles is 6×10^8 cycles for 20,000 upsets,

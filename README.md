@@ -77,11 +77,63 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 3.27% | no | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
-| Cells, full size | about 55,000 (plan) | @CELLS@ | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | @FLOPS@ | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | @SLACK@ ns | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 117,125 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 20,930 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +1.98 ns | yes | `make synth` |
 
-@UNITS@
+### Synthesis by unit
+
+`make synth` keeps the module hierarchy (`SYNTH_HIERARCHICAL`) and `syn/synth_report.sh` adds
+the local counts of every kept module to its unit by instance path. It fails if the units do not
+sum to the design's totals. Clock gates count as cells. The columns below are two `make synth`
+runs at full size, before and after the area changes listed after the table, and each run also
+gave the slack in the table above (+1.949 ns before, +1.979 ns after).
+
+| Unit | Cells before | Flops before | Cells after | Flops after | Clock gates after |
+|---|---:|---:|---:|---:|---:|
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16 |
+| Memory port | 1,101 | 407 | 1,101 | 407 | 0 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 0 |
+| Top and reset synchronizer | 3 | 2 | 3 | 2 | 0 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 272 |
+
+These changes removed logic that carried no function. No feature or check was dropped.
+
+- The tag array decodes each ring's head, start and tail into position ranges once per ring,
+  instead of comparing every slot's position with the pointers, for both the state cross-check
+  and the entries freed by the drain. The address of a tag parity error is reduced once per bank
+  and then given to the ring that owns the bank. The parity of every written entry is still
+  checked in every cycle.
+- The journal's match stage selects the open entry of a load's word for its stores anyway, so it
+  hands that slot and mask to forwarding with the load, and forwarding no longer selects it again.
+- A load that waits for an older validated entry no longer keeps a 128-bit vector of slots to
+  watch. It counts down the entries that were validated at its lookup, since they drain in ring
+  order. This removes 512 flops and can make such a load wait a little longer.
+- The drain's beat buffers are written through `srr_clock_gate` instead of an enable mux per bit,
+  and the split-mode lane no longer has a write path from the other bank, which it never reads.
+
+The units that stay far above the plan do so for these reasons:
+
+- Journal tag array: every entry carries a 30-bit comparator for the two-stage match and a
+  35-bit parity tree that the specification requires in every cycle, which with the flag updates
+  come to about 200 cells per entry on top of its 40 flops, while the plan counted the flops
+  alone.
+- Register checkpoint: the 4,992 slot flops are as planned, and two 32-to-1 word reads per file
+  for the two-register restore beats add the rest.
+- Drain engine: each bank has a (75,67) decoder and a 64-to-1 tag read for burst planning, and
+  each lane an 8-beat buffer of 67 bits.
+- Load forwarding and the journal pipeline: the per-entry classification of the match vector, the
+  slot encoders and the bank read paths are needed for the 128-entry lookup.
+- Core ports, commit interface and APB registers: these were not reworked here, and their
+  queues, stagger lines and 23 saturating counters are mostly flops with enable muxes.
+
 The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
 (`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
 
@@ -94,7 +146,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
-| Cells @CELLS@ and flops @FLOPS@ against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
+| Cells 117,125 and flops 20,930 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | `registers` | failing test | The self-test injection registers are not connected to the decoders and the comparator, so every self-test result reads 0 |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
