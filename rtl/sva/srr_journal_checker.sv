@@ -114,7 +114,12 @@ module srr_journal_checker
     intake_keep && intake_store |-> !inflight_full);
 
   // Lookup handshake holds until forwarding takes the load. The open slot and mask follow the
-  // live tags, as the match vector's other classes do in forwarding.
+  // live tags, as the match vector's other classes do in forwarding, and the forwarding checker
+  // compares them with the tags.
+  logic unused_lookup_open;
+  assign unused_lookup_open = ^{journal_forward_lookup_o.open_slot,
+                                journal_forward_lookup_o.open_mask};
+
   a_lookup_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     journal_forward_lookup_valid_o && !forward_journal_lookup_ready_i &&
