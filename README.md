@@ -82,8 +82,8 @@ of every program run.
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
-| Cells, full size | about 55,000 (plan) | 117,125 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 20,930 | no | `make synth` |
+| Cells, full size | about 55,000 (plan) | 126,295 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 21,222 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +1.98 ns | yes | `make synth` |
 
 ### Synthesis by unit
@@ -93,8 +93,10 @@ the local counts of every kept module to its unit by instance path. It fails if 
 sum to the design's totals. Clock gates count as cells. The columns below are two `make synth`
 runs at full size, before and after the area changes listed after the table, and each run also
 gave the slack in the table above (+1.949 ns before, +1.979 ns after). Both runs were taken
-before the self-test multiplexers at the decoders were merged, and the merged design has not been
-synthesized yet.
+before the self-test multiplexers at the decoders were merged. A third `make synth` run of the
+merged design gave 126,295 cells, 21,222 flops and +1.983 ns, with the drain engine at 16,878
+cells, the APB registers at 11,203 and the journal pipeline at 14,296, and the measured results
+above give its figures.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Clock gates after |
 |---|---:|---:|---:|---:|---:|
@@ -153,7 +155,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Split-mode commit-rate loss 3.27% against the 2% target (`make perf`) | missed target | In the split run the counters show 1,679 VPs by the watermark against 2 by the interval and no journal-full stall cycle; where the lost cycles go has not been analysed yet |
-| Cells 117,125 and flops 20,930 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
+| Cells 126,295 and flops 21,222 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | `system_escalation` | failing test | An error flagged right after a trap or SYSTEM commit is rolled back instead of escalated (rule b of the specification) |
 | `device_once` | failing test | The device replay buffer is not built, so a device load is read again after a rollback |
