@@ -70,7 +70,7 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
-| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts and slow-corner setup timing (outside CI) |
+| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts in total and per unit and slow-corner setup timing (outside CI) |
 
 `.ci/run` passed on a clean build folder with an empty `HOME` and `JOBS=8`: lint and elaboration
 clean, the seven unit testbenches passing, 18 of the 22 top-level runs passing and the other four
@@ -102,9 +102,66 @@ of every program run.
 | Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 54 rollbacks in the five campaign shards below (test campaign, seed 1, flag at cycle 8043 from the commit compare, restart at 8067); the other top-level runs were not re-run | yes, for the runs measured | `make recovery` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 89.3% of 300 (5 of the 16 shards, seeds 1 to 5, 60 each): 114 corrected, 44 rolled back, 115 escalated, 27 masked, 5 missed | no | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
-| Cells, full size | about 55,000 (plan) | 126,986 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 21,285 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +0.33 ns | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 126,295 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 21,222 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +1.98 ns | yes | `make synth` |
+
+### Synthesis by unit
+
+`make synth` keeps the module hierarchy (`SYNTH_HIERARCHICAL`) and `syn/synth_report.sh` adds
+the local counts of every kept module to its unit by instance path. It fails if the units do not
+sum to the design's totals. Clock gates count as cells. The columns below are two `make synth`
+runs at full size, before and after the area changes listed after the table, and each run also
+gave the slack in the table above (+1.949 ns before, +1.979 ns after). Both runs were taken
+before the self-test multiplexers at the decoders were merged. A third `make synth` run of the
+merged design gave 126,295 cells, 21,222 flops and +1.983 ns, with the drain engine at 16,878
+cells, the APB registers at 11,203 and the journal pipeline at 14,296, and the measured results
+above give its figures.
+
+| Unit | Cells before | Flops before | Cells after | Flops after | Clock gates after |
+|---|---:|---:|---:|---:|---:|
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16 |
+| Memory port | 1,101 | 407 | 1,101 | 407 | 0 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 0 |
+| Top and reset synchronizer | 3 | 2 | 3 | 2 | 0 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 272 |
+
+These changes removed logic that carried no function. No feature or check was dropped.
+
+- The tag array decodes each ring's head, start and tail into position ranges once per ring,
+  instead of comparing every slot's position with the pointers, for both the state cross-check
+  and the entries freed by the drain. The address of a tag parity error is reduced once per bank
+  and then given to the ring that owns the bank. The parity of every written entry is still
+  checked in every cycle.
+- The journal's match stage selects the open entry of a load's word for its stores anyway, so it
+  hands that slot and mask to forwarding with the load, and forwarding no longer selects it again.
+- A load that waits for an older validated entry no longer keeps a 128-bit vector of slots to
+  watch. It counts down the entries that were validated at its lookup, since they drain in ring
+  order. This removes 512 flops and can make such a load wait a little longer.
+- The drain's beat buffers are written through `srr_clock_gate` instead of an enable mux per bit,
+  and the split-mode lane no longer has a write path from the other bank, which it never reads.
+
+The units that stay far above the plan do so for these reasons:
+
+- Journal tag array: every entry carries a 30-bit comparator for the two-stage match and a
+  35-bit parity tree that the specification requires in every cycle, which with the flag updates
+  come to about 200 cells per entry on top of its 40 flops, while the plan counted the flops
+  alone.
+- Register checkpoint: the 4,992 slot flops are as planned, and two 32-to-1 word reads per file
+  for the two-register restore beats add the rest.
+- Drain engine: each bank has a (75,67) decoder and a 64-to-1 tag read for burst planning, and
+  each lane an 8-beat buffer of 67 bits.
+- Load forwarding and the journal pipeline: the per-entry classification of the match vector, the
+  slot encoders and the bank read paths are needed for the 128-entry lookup.
+- Core ports, commit interface and APB registers: these were not reworked here, and their
+  queues, stagger lines and 23 saturating counters are mostly flops with enable muxes.
 
 The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
 (`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
@@ -119,7 +176,7 @@ as KNOWN without failing.
 |---|---|---|
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
-| Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
+| Cells 126,295 and flops 21,222 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | `random` | failing test | A commit-record flip can turn an instruction into a SYSTEM opcode. The block then escalates as specified, and the test still counts every escalation as a failure |
 | Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
@@ -142,6 +199,6 @@ as KNOWN without failing.
 | `dv/` | The top-level testbench (`tb/`), programs (`tests/cases/`) and unit testbenches (`unit/`) |
 | `model/` | Murphi models of the validate, drain and rollback protocol and of the insert and lookup pipeline |
 | `doc/` | Specification, architecture and design review, in reStructuredText |
-| `syn/` | OpenROAD-flow configuration, constraints and the timing report script |
+| `syn/` | OpenROAD-flow configuration, constraints, and the timing and per-unit report scripts |
 | `sw/` | C register header |
 | `scripts/` | Hsiao table generator, golden-state extraction, elaboration check, model runner |
