@@ -60,7 +60,6 @@ module srr_journal_repair
   // verilator lint_on UNUSEDSIGNAL
   srr_ecc_class_e                            ecc_class;
   logic                                      decode_done;
-  srr_journal_code_t                         decode_code;
 
   // Pick the lowest entry that needs a repair
   always_comb begin
@@ -116,9 +115,13 @@ module srr_journal_repair
     end
   end
 
-  // Capture the macro output in the cycle after the grant, with the fields beside it
+  // Capture the macro output in the cycle after the grant, with the fields beside it. The
+  // self-test word is loaded into the same register, so no mux sits between it and the decoder,
+  // whose output feeds the parity of every tag field.
   always_ff @(posedge clk_i) begin
-    if (state_q == REPAIR_CAPTURE) begin
+    if (selftest_i.enable) begin
+      code_q <= selftest_i.code;
+    end else if (state_q == REPAIR_CAPTURE) begin
       code_q.info.word_addr <= slot_tag.word_addr;
       code_q.info.mask <= slot_tag.mask;
       code_q.info.device <= slot_tag.device;
@@ -127,15 +130,12 @@ module srr_journal_repair
     end
   end
 
-  // Take the self-test word on the registered side, like the merge decoder
-  assign decode_code = selftest_i.enable ? selftest_i.code : code_q;
-
   srr_hsiao_dec #(
       .InfoWidth (JournalInfoWidth),
       .CheckWidth(JournalCheckWidth)
   ) u_repair_dec (
-      .info_i     (decode_code.info),
-      .check_i    (decode_code.check),
+      .info_i     (code_q.info),
+      .check_i    (code_q.check),
       .info_o     (corrected_info),
       .check_o    (corrected_check),
       .syndrome_o (syndrome),
