@@ -62,3 +62,7 @@ wns=$(awk '/^worst slack/ {print $NF; exit}' "$timing")
 [ -n "$wns" ] || { echo "synth: FAILED, no worst slack in $timing"; exit 1; }
 echo "synth: worst setup slack at the slow corner ${wns} ns (report $timing)"
 grep -E '^Startpoint|^Endpoint|slack \(' "$timing" | head -30 | sed 's/^/synth: /'
+
+# Fail on negative setup slack, since the clock is not relaxed to meet it
+awk -v wns="$wns" 'BEGIN { exit !(wns < 0) }' && { echo "synth: FAILED, negative setup slack"; exit 1; }
+exit 0
