@@ -504,9 +504,13 @@ The trap window counts the trap and SYSTEM retirements that the commit interface
 of squash and stagger. A SYSTEM instruction that retires while the abort takes effect, or that
 is still in the stagger line, therefore turns the rollback into an escalation.
 
-An error report that would roll back and reaches the sequencer within 13 cycles of the restore
-pulse starts the stream again with no new abort. A later one starts a new abort. The drain keeps
-running through the whole sequence.
+An error report that would roll back and reaches the sequencer before the restart of the
+context's first core starts the stream again with no new abort. A restart that the checkpoint has
+already registered is then withheld by the new restore pulse, so a report in the cycle of the last
+beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
+after it, starts a new abort, and the abort withholds core 1's pending restart. No core therefore
+restarts with abort or halt high. The drain keeps running through the whole sequence, apart from
+the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
@@ -584,7 +588,9 @@ Budgets
      - 48 cycles
      - D+25 in lockstep and D+23 in split mode by the sequence above, 27 cycles from core 0's
        parity pin in lockstep. The top-level runs measured at most 23 cycles from abort to the
-       last restart, and 32 with a second error during the restore (``restore_error``).
+       last restart, and 32 with a second error during the restore (``restore_error``). With
+       a second error flagged in the cycle of the last restore beat, ``make unit-sequencer``
+       measures 22 cycles from that flag to core 1's restart in lockstep and 20 in split mode.
    * - Commit-rate loss
      - Under 2% at interval 256
      - ``make perf`` measured 0.74% in lockstep and 3.08% in split mode, where most VPs come from

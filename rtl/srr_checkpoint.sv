@@ -11,6 +11,7 @@ module srr_checkpoint
     input  logic               [   NumCores-1:0]      seq_checkpoint_discard_i,
     input  logic               [NumContexts-1:0]      seq_checkpoint_restore_i,
     input  logic                                      seq_checkpoint_boot_i,
+    input  logic               [   NumCores-1:0]      seq_checkpoint_abort_i,
     output srr_restore_beat_t  [   NumCores-1:0]      checkpoint_core_beat_o,
     output logic               [NumContexts-1:0]      checkpoint_seq_restore_done_o,
     output srr_error_t         [NumContexts-1:0]      checkpoint_seq_error_o,
@@ -67,7 +68,8 @@ module srr_checkpoint
   srr_restore_beat_t [     NumCores-1:0]                                     beat_q;
   logic              [StaggerCycles-1:0]                                     stagger_restart_q;
   srr_addr_t         [StaggerCycles-1:0]                                     stagger_restart_pc_q;
-  logic              [  NumContexts-1:0]                                     restore_done_q;
+  logic              [     NumCores-1:0]                                     restart_out;
+  logic              [  NumContexts-1:0]                                     restore_done;
   srr_error_t        [  NumContexts-1:0]                                     error_next;
   srr_error_t        [  NumContexts-1:0]                                     error_q;
 
@@ -213,15 +215,16 @@ module srr_checkpoint
     end
   end
 
-  // Report done with the restart of the context's last core
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_done_q <= '0;
-    end else begin
-      restore_done_q[0] <= lockstep ? beat_next[1].restart : beat_next[0].restart;
-      restore_done_q[1] <= !lockstep && beat_next[1].restart;
-    end
+  // Withhold a registered restart that a new restore pulse or an abort overtakes, so that a
+  // core never leaves the halted state with abort high or in the middle of a new stream
+  for (genvar core = 0; core < NumCores; core++) begin : g_restart
+    assign restart_out[core] = beat_q[core].restart && !seq_checkpoint_abort_i[core]
+        && !stream_start[lockstep ? 0 : core];
   end
+
+  // Report done with the restart of the context's last core
+  assign restore_done[0] = lockstep ? restart_out[1] : restart_out[0];
+  assign restore_done[1] = !lockstep && restart_out[1];
 
   // Merge the errors of the files of each context, worst first
   always_comb begin
@@ -251,8 +254,14 @@ module srr_checkpoint
   assign unused_inputs = ^{cfg_i.interval, cfg_i.watermark, cfg_i.retry_limit, cfg_i.region,
                            stream_active[1], stream_copy_valid[1], stream_copy_code[1]};
 
-  assign checkpoint_core_beat_o = beat_q;
-  assign checkpoint_seq_restore_done_o = restore_done_q;
+  always_comb begin
+    checkpoint_core_beat_o = beat_q;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      checkpoint_core_beat_o[core].restart = restart_out[core];
+    end
+  end
+
+  assign checkpoint_seq_restore_done_o = restore_done;
   assign checkpoint_seq_error_o = error_q;
 
 endmodule

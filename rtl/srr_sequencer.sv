@@ -71,6 +71,7 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 context_cores_halted;
   logic             [  NumContexts-1:0]                 context_device_load;
   logic             [  NumContexts-1:0]                 context_decode_busy;
+  logic             [  NumContexts-1:0]                 context_restart;
   logic             [  NumContexts-1:0]                 context_system_aligned;
   logic             [  NumContexts-1:0]                 context_system_pending;
   srr_error_t       [  NumContexts-1:0][NumSources-1:0] context_reports;
@@ -153,6 +154,7 @@ module srr_sequencer
         end
       end
       context_decode_busy[ctx] = journal_seq_decode_busy_i[ctx] || forward_seq_decode_busy_i[ctx];
+      context_restart[ctx] = core_restart_i[ctx];
     end
   end
 
@@ -237,6 +239,7 @@ module srr_sequencer
         .drain_idle_i             (drain_seq_idle_i[ctx]),
         .cores_halted_i           (context_cores_halted[ctx]),
         .restore_done_i           (checkpoint_seq_restore_done_i[ctx]),
+        .restart_i                (context_restart[ctx]),
         .error_i                  (error_any[ctx]),
         .rollback_error_i         (error_rollback[ctx]),
         .escalate_i               (escalate_now),

@@ -22,6 +22,7 @@ module srr_sequencer_context
     input  logic                                 drain_idle_i,
     input  logic                                 cores_halted_i,
     input  logic                                 restore_done_i,
+    input  logic                                 restart_i,
     input  logic                                 error_i,
     input  logic                                 rollback_error_i,
     input  logic                                 escalate_i,
@@ -55,10 +56,6 @@ module srr_sequencer_context
   localparam int unsigned QuietCycles = StaggerCycles + 2;
   localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
 
-  // A restore may be restarted without an abort only while no restart can be under way.
-  // The first beat comes at least 2 cycles after the pulse, so a restart is at least
-  // 2 + RestoreBeats cycles away. Keep a margin of four cycles for the new pulse to land.
-  localparam int unsigned RestartSafeAge = RestoreBeats - 2;
   localparam int unsigned AgeWidth = $clog2(RestoreBeats + 1);
 
   // Commit records are masked until the commit line has emptied behind the halted cores. The
@@ -97,6 +94,8 @@ module srr_sequencer_context
   logic                            abort_wait_q;
   logic                            journal_discard_q;
   logic                            restore_q;
+  logic                            restarted_q;
+  logic                            restarted;
   logic                            squash_q;
   logic                            squash_d;
   logic                            commit_squash_q;
@@ -173,10 +172,11 @@ module srr_sequencer_context
   assign escalate_request_o = (rollback_error && (window_hit || retry_hit)) || window_late;
   assign escalate_cause_o = (window_hit || window_late) ? ERR_SYSTEM_WINDOW : ERR_RETRY_LIMIT;
 
-  // Restart a restore in place while every core still waits for its restart
+  // Restart a restore in place while no core of the context has been sent its restart. A
+  // restart already registered in the checkpoint is withheld by the new restore pulse.
+  assign restarted = restarted_q || restart_i;
   assign restart_restore = state_q == S_RESTORING && rollback_error && !escalate_request_o
-                           && !restore_done_i && cores_halted_i
-                           && restore_age_q < AgeWidth'(RestartSafeAge);
+                           && !restarted && cores_halted_i;
   assign start_abort = rollback_error && !escalate_request_o && !restart_restore;
   assign rollback_start_o = start_abort && !escalate_i;
 
@@ -347,6 +347,17 @@ module srr_sequencer_context
       end
     end else begin
       quiet_count_q <= '0;
+    end
+  end
+
+  // Note the first restart of the current restore
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restarted_q <= 1'b0;
+    end else if (state_d != S_RESTORING || restore_d) begin
+      restarted_q <= 1'b0;
+    end else if (restart_i) begin
+      restarted_q <= 1'b1;
     end
   end
 

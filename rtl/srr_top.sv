@@ -383,6 +383,7 @@ module srr_top
       .seq_checkpoint_discard_i     (seq_checkpoint_discard),
       .seq_checkpoint_restore_i     (seq_checkpoint_restore),
       .seq_checkpoint_boot_i        (seq_checkpoint_boot),
+      .seq_checkpoint_abort_i       (seq_core_abort),
       .checkpoint_core_beat_o       (checkpoint_core_beat),
       .checkpoint_seq_restore_done_o(checkpoint_seq_restore_done),
       .checkpoint_seq_error_o       (checkpoint_seq_error),

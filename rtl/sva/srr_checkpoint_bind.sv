@@ -9,6 +9,7 @@ bind srr_checkpoint srr_checkpoint_checker u_checkpoint_checker (
     .seq_checkpoint_discard_i     (seq_checkpoint_discard_i),
     .seq_checkpoint_restore_i     (seq_checkpoint_restore_i),
     .seq_checkpoint_boot_i        (seq_checkpoint_boot_i),
+    .seq_checkpoint_abort_i       (seq_checkpoint_abort_i),
     .file_boot                    (file_boot),
     .stream_start                 (stream_start),
     .stream_active                (stream_active),

@@ -11,6 +11,7 @@ module srr_checkpoint_checker
     input logic              [   NumCores-1:0]                      seq_checkpoint_discard_i,
     input logic              [NumContexts-1:0]                      seq_checkpoint_restore_i,
     input logic                                                     seq_checkpoint_boot_i,
+    input logic              [   NumCores-1:0]                      seq_checkpoint_abort_i,
     input logic              [   NumCores-1:0]                      file_boot,
     input logic              [   NumCores-1:0]                      stream_start,
     input logic              [   NumCores-1:0]                      stream_active,
@@ -186,7 +187,15 @@ module srr_checkpoint_checker
   a_lockstep_stagger :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lockstep && checkpoint_core_beat_o[0].restart && !stream_start[0] ##1 !stream_start[0]
-    |=> checkpoint_core_beat_o[1].restart);
+    |=> checkpoint_core_beat_o[1].restart || stream_start[0] || seq_checkpoint_abort_i[1]);
+
+  // A restart never goes out with abort high or with a new stream starting
+  for (genvar core = 0; core < NumCores; core++) begin : g_restart
+    a_restart_not_aborted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checkpoint_core_beat_o[core].restart
+      |-> !seq_checkpoint_abort_i[core] && !stream_start[lockstep ? 0 : core]);
+  end
 
   a_lockstep_restart_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -23,6 +23,7 @@ bind srr_sequencer srr_sequencer_checker u_sequencer_checker (
     .system_retired_i(commit_seq_system_retired_i),
     .core_restart_i  (core_restart_i),
     .core_abort_i    (seq_core_abort_o),
+    .core_halt_i     (seq_core_halt_o),
     .port_squash_i   (seq_port_squash_o),
     .forward_squash_i(seq_forward_squash_o)
 );

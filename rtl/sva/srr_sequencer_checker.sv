@@ -27,6 +27,7 @@ module srr_sequencer_checker
     input logic      [   NumCores-1:0] system_retired_i,
     input logic      [   NumCores-1:0] core_restart_i,
     input logic      [   NumCores-1:0] core_abort_i,
+    input logic      [   NumCores-1:0] core_halt_i,
     input logic      [   NumCores-1:0] port_squash_i,
     input logic      [NumContexts-1:0] forward_squash_i
 );
@@ -166,6 +167,11 @@ module srr_sequencer_checker
     port_squash_ends_at_restart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       core_restart_i[core] |=> !port_squash_i[core] || core_abort_i[core]);
+
+    // A core restarts only with its abort and halt low
+    restart_with_abort_halt_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_restart_i[core] |-> !core_abort_i[core] && !core_halt_i[core]);
   end
 
 endmodule

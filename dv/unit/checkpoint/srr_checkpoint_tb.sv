@@ -18,6 +18,7 @@ module srr_checkpoint_tb;
   logic              [   NumCores-1:0] discard;
   logic              [NumContexts-1:0] restore;
   logic                                boot;
+  logic              [   NumCores-1:0] abort;
   srr_restore_beat_t [   NumCores-1:0] beat;
   logic              [NumContexts-1:0] done;
   srr_error_t        [NumContexts-1:0] error;
@@ -31,6 +32,7 @@ module srr_checkpoint_tb;
       .seq_checkpoint_discard_i     (discard),
       .seq_checkpoint_restore_i     (restore),
       .seq_checkpoint_boot_i        (boot),
+      .seq_checkpoint_abort_i       (abort),
       .checkpoint_core_beat_o       (beat),
       .checkpoint_seq_restore_done_o(done),
       .checkpoint_seq_error_o       (error),
@@ -50,6 +52,7 @@ module srr_checkpoint_tb;
   logic [NumCores-1:0] discard_next;
   logic [NumContexts-1:0] restore_next;
   logic boot_next;
+  logic [NumCores-1:0] abort_next;
 
   // Reference model: checkpoint and newest log value of every register, and its dirty bit
   srr_word_t model_checkpoint[NumCores][Words];
@@ -109,6 +112,7 @@ module srr_checkpoint_tb;
     discard <= discard_next;
     restore <= restore_next;
     boot    <= boot_next;
+    abort   <= abort_next;
     commit_next  = '0;
     vp_next      = '0;
     discard_next = '0;
@@ -211,6 +215,7 @@ module srr_checkpoint_tb;
     int restart_age = (lockstep_mode() && core == 1) ? LockstepRestartAge : RestartAge;
     bit beat_expected = now >= FirstBeatAge && now < FirstBeatAge + RestoreBeats;
     int pair = now - FirstBeatAge;
+    bit restart_expected;
     checks++;
     if (beat[core].beat_valid != beat_expected) begin
       fail($sformatf(
@@ -250,7 +255,8 @@ module srr_checkpoint_tb;
              ));
       end
     end
-    if (beat[core].restart != (now == restart_age)) begin
+    restart_expected = now == restart_age && !abort[core] && !restore[ctx];
+    if (beat[core].restart != restart_expected) begin
       fail($sformatf("core %0d restart %0b at age %0d", core, beat[core].restart, now));
     end else if (beat[core].restart && expected_known[ctx][0]
                  && beat[core].restart_pc != expected[ctx][0]) begin
@@ -262,8 +268,9 @@ module srr_checkpoint_tb;
   function automatic void check_done();
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       bit done_expected;
-      if (lockstep_mode()) done_expected = ctx == 0 && age[0] == LockstepRestartAge;
-      else done_expected = age[ctx] == RestartAge;
+      if (lockstep_mode()) done_expected = ctx == 0 && age[0] == LockstepRestartAge && !abort[1];
+      else done_expected = age[ctx] == RestartAge && !abort[ctx];
+      done_expected &= !restore[ctx];
       if (done[ctx] != done_expected) begin
         fail($sformatf("ctx %0d done %0b at age %0d", ctx, done[ctx], age[ctx]));
       end
@@ -444,6 +451,26 @@ module srr_checkpoint_tb;
     expect_errors("restore restarted mid-stream", 0, 0, 0, 0, 0);
   endtask
 
+  // An abort withholds a restart that is already registered, core 1's included in lockstep
+  task automatic test_abort_restart();
+    for (int ctx = 0; ctx < (lockstep_mode() ? 1 : NumContexts); ctx++) begin
+      for (int core = 0; core < NumCores; core++) begin
+        int restart_age;
+        if (!lockstep_mode() && core != ctx) continue;
+        restart_age = (lockstep_mode() && core == 1) ? LockstepRestartAge : RestartAge;
+        restore_next[ctx] = 1'b1;
+        tick();
+        idle(restart_age - 2);
+        abort_next = lockstep_mode() ? '1 : NumCores'(1) << ctx;
+        tick();
+        idle(3);
+        abort_next = '0;
+        idle(2);
+      end
+    end
+    expect_errors("restart withheld by an abort", 0, 0, 0, 0, 0);
+  endtask
+
   // Upsets in the checkpoint seen by the restore stream
   task automatic test_restore_ecc();
     int file = lockstep_mode() ? 0 : 1;
@@ -565,6 +592,8 @@ module srr_checkpoint_tb;
     discard = '0;
     restore = '0;
     boot = 1'b0;
+    abort = '0;
+    abort_next = '0;
     commit_next = '0;
     vp_next = '0;
     discard_next = '0;
@@ -590,6 +619,7 @@ module srr_checkpoint_tb;
     random_traffic(4000);
     expect_errors("split random traffic", 0, 0, 0, 0, 0);
     test_restart_mid_stream();
+    test_abort_restart();
     test_restore_ecc();
     test_scrub();
     test_scrub_race();
@@ -613,6 +643,7 @@ module srr_checkpoint_tb;
     random_traffic(4000);
     expect_errors("lockstep random traffic", 0, 0, 0, 0, 0);
     test_restart_mid_stream();
+    test_abort_restart();
     test_restore_ecc();
     test_scrub();
 

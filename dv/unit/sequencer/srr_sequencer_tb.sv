@@ -237,7 +237,8 @@ module srr_sequencer_tb;
     end
   end
 
-  // Checkpoint model: restart core 0 (and core 1 two cycles later in lockstep)
+  // Checkpoint model: restart core 0 (and core 1 two cycles later in lockstep). A restart is
+  // withheld in a cycle with a new restore pulse of its context or with its abort high.
   int restore_count[NumContexts];
   logic [NumContexts-1:0] restore_busy;
 
@@ -262,12 +263,15 @@ module srr_sequencer_tb;
     core_restart = '0;
     restore_done = '0;
     if (cfg.mode == MODE_LOCKSTEP) begin
-      core_restart[0] = restore_busy[0] && restore_count[0] == RestoreLatency;
-      core_restart[1] = restore_busy[0] && restore_count[0] == RestoreLatency + StaggerCycles;
+      core_restart[0] = restore_busy[0] && restore_count[0] == RestoreLatency && !restore[0]
+                        && !core_abort[0];
+      core_restart[1] = restore_busy[0] && restore_count[0] == RestoreLatency + StaggerCycles
+                        && !restore[0] && !core_abort[1];
       restore_done[0] = core_restart[1];
     end else begin
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
-        core_restart[ctx] = restore_busy[ctx] && restore_count[ctx] == RestoreLatency;
+        core_restart[ctx] = restore_busy[ctx] && restore_count[ctx] == RestoreLatency
+                            && !restore[ctx] && !core_abort[ctx];
         restore_done[ctx] = core_restart[ctx];
       end
     end
@@ -278,6 +282,10 @@ module srr_sequencer_tb;
   int discard_total[NumContexts];
   int aligned_total[NumContexts];
   int escalated_cycle;
+  int abort_rises[NumCores];
+  int restarts_stopped[NumCores];
+  int restore_pulses[NumContexts];
+  logic [NumCores-1:0] abort_prev;
   int last_error_cycle[NumContexts];
   int last_done_cycle[NumContexts];
   int cycle;
@@ -293,10 +301,30 @@ module srr_sequencer_tb;
         discard_total[ctx] <= 0;
         aligned_total[ctx] <= 0;
         last_done_cycle[ctx] <= 0;
+        restore_pulses[ctx] <= 0;
       end
+      for (int core = 0; core < NumCores; core++) begin
+        abort_rises[core] <= 0;
+        restarts_stopped[core] <= 0;
+      end
+      abort_prev <= '0;
       escalated_cycle <= 0;
     end else begin
       if (escalated && escalated_cycle == 0) escalated_cycle <= cycle;
+
+      // Count abort rises and restarts sent with abort or halt still high
+      abort_prev <= core_abort;
+      for (int core = 0; core < NumCores; core++) begin
+        if (core_abort[core] && !abort_prev[core]) abort_rises[core] <= abort_rises[core] + 1;
+        if (core_restart[core] && (core_abort[core] || core_halt[core])) begin
+          restarts_stopped[core] <= restarts_stopped[core] + 1;
+          $display("FAIL at cycle %0d: restart to core %0d with abort %0d halt %0d", cycle, core,
+                   core_abort[core], core_halt[core]);
+        end
+      end
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (restore[ctx]) restore_pulses[ctx] <= restore_pulses[ctx] + 1;
+      end
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         if (validate[ctx]) vp_total[ctx] <= vp_total[ctx] + 1;
         if (discard[ctx]) discard_total[ctx] <= discard_total[ctx] + 1;
@@ -685,6 +713,97 @@ module srr_sequencer_tb;
     check(discard_total[0] == discards + 1, "a single discard");
   endtask
 
+  // An error flagged with the last restore beat restarts the beats, and the restart is withheld
+  task automatic test_restore_last_beat(input bit split);
+    int ctx;
+    int last_core;
+    int discards;
+    int pulses;
+    int rises[NumCores];
+    int stopped[NumCores];
+    int recovery;
+    logic [31:0] data;
+    ctx = split ? 1 : 0;
+    last_core = split ? 1 : NumCores - 1;
+    $display("test: error with the last restore beat, %s", split ? "split" : "lockstep");
+    reset_block();
+    start_cores(split);
+    discards = discard_total[ctx];
+    flag_error(ctx, ERR_PARITY, 1'b0, 1'b0);
+    wait_state(ctx, CTX_RESTORING, 10, "abort acknowledged");
+    for (int core = 0; core < NumCores; core++) begin
+      rises[core]   = abort_rises[core];
+      stopped[core] = restarts_stopped[core];
+    end
+    pulses = restore_pulses[ctx];
+
+    // Flag the second error in the cycle of the last beat, one cycle before the first restart
+    while (!(restore_busy[ctx] && restore_count[ctx] == RestoreLatency - 1)) @(negedge clk);
+    commit_error[ctx] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h200,
+        syndrome: 8'h0
+    };
+    last_error_cycle[ctx] = cycle;
+    @(negedge clk);
+    commit_error[ctx] = '0;
+    check(restore_pulses[ctx] == pulses + 1, "beats start again the cycle after the flag");
+    wait_state(ctx, CTX_RUNNING, 60, "restart after the restarted restore");
+    recovery = last_done_cycle[ctx] - last_error_cycle[ctx];
+    $display("  recovery from the latest flag to core %0d's restart: %0d cycles", last_core,
+             recovery);
+    check(recovery <= RecoveryBound, $sformatf("recovery from latest error %0d cycles", recovery));
+    for (int core = 0; core < NumCores; core++) begin
+      if (split && core != ctx) continue;
+      check(abort_rises[core] == rises[core], $sformatf("no new abort toward core %0d", core));
+      check(restarts_stopped[core] == stopped[core], $sformatf(
+            "core %0d restarts with abort and halt low", core));
+    end
+    check(discard_total[ctx] == discards + 1, "a single discard");
+    read_register(RegRbParity, data);
+    check(data == 1, $sformatf("one parity rollback counted, read %0d", data));
+  endtask
+
+  // In lockstep an error in core 0's restart cycle aborts again and withholds core 1's restart
+  task automatic test_restore_between_restarts();
+    int stopped[NumCores];
+    int rises;
+    logic [31:0] data;
+    $display("test: error between the lockstep restarts");
+    reset_block();
+    start_cores(1'b0);
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    wait_state(0, CTX_RESTORING, 10, "abort acknowledged");
+    for (int core = 0; core < NumCores; core++) stopped[core] = restarts_stopped[core];
+    rises = abort_rises[0];
+    while (!core_restart[0]) @(negedge clk);
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h300,
+        syndrome: 8'h0
+    };
+    last_error_cycle[0] = cycle;
+    @(negedge clk);
+    commit_error[0] = '0;
+    check(core_abort == 2'b11, "abort to both cores after core 0 restarted");
+    wait_state(0, CTX_RUNNING, 80, "restart after the second rollback");
+    check(abort_rises[0] == rises + 1, "one new abort");
+    for (int core = 0; core < NumCores; core++) begin
+      check(restarts_stopped[core] == stopped[core], $sformatf(
+            "core %0d restarts with abort and halt low", core));
+    end
+    check(last_done_cycle[0] - last_error_cycle[0] <= RecoveryBound, $sformatf(
+          "recovery from the second error %0d cycles", last_done_cycle[0] - last_error_cycle[0]));
+    read_register(RegRbParity, data);
+    check(data == 2, $sformatf("two parity rollbacks counted, read %0d", data));
+  endtask
+
   // Retry limit and escalation
   task automatic test_retry_limit();
     logic [31:0] data;
@@ -959,6 +1078,13 @@ module srr_sequencer_tb;
     if (test_name == "all" || test_name == "deferral") test_deferral();
     if (test_name == "all" || test_name == "rollback") test_rollback();
     if (test_name == "all" || test_name == "restore_restart") test_restore_restart();
+    if (test_name == "all" || test_name == "restore_last_beat") begin
+      test_restore_last_beat(1'b0);
+      test_restore_last_beat(1'b1);
+    end
+    if (test_name == "all" || test_name == "restore_between_restarts") begin
+      test_restore_between_restarts();
+    end
     if (test_name == "all" || test_name == "retry_limit") test_retry_limit();
     if (test_name == "all" || test_name == "system_window") test_system_window();
     if (test_name == "all" || test_name == "system_vp") test_system_vp();
