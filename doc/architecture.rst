@@ -63,11 +63,12 @@ Units
        cycles late, compares core 1's requests with core 0's delayed requests, pushes core 1's
        store handshakes to its pending-store queue and confirms device reads.
    * - Core ports
-     - ``srr_core_port.sv``, ``srr_core_port_fifo.sv``
+     - ``srr_core_port.sv``, ``srr_core_port_fifo.sv``, ``srr_device_replay.sv``
      - AXI4 slave per core. One request per cycle into a 4-entry in-order queue, B at acceptance,
        bursts and transfers wider than 32 bits answered SLVERR, store reservations, load answers
        in order, and answers with no side effect while squashed. The top level squashes a port
-       while its context is halted, drained or escalated.
+       while its context is halted, drained or escalated. The port also holds stores behind an
+       open device store and keeps the device replay entry of its context.
    * - Commit interface
      - ``srr_commit_if.sv``, ``srr_commit_pending_queue.sv``
      - Registers the commit records, delays core 0's by the 2-cycle stagger in lockstep, compares
@@ -364,6 +365,11 @@ reads memory once they have drained. Device loads take all lanes from memory wit
 their reads are issued only when the sequencer releases them at the port. Forwarding reports a
 decode as busy for the sequencer from the read request of an open entry until its decode.
 
+``srr_forward_memory`` marks each device read in its per-core response queue. When it loads a
+device read into its AR register it reports the issue and the word address to the core's replay
+entry, and it hands the response of that read to the entry as well, whether or not the load was
+squashed in the meantime. The load table still drops the response of a squashed load.
+
 Drain engine
 ------------
 
@@ -441,24 +447,41 @@ Validation points
 
 A context takes a VP in a cycle in which a trigger is pending and all conditions hold. Its
 ``seq_journal_validate_o`` and checkpoint VP pulse in that cycle and take effect at its closing
-edge. The open entries of the ring become validated, ``start`` moves to ``tail``, and the
-checkpoint flips, so the next PC of the last commit becomes the restart PC.
+edge. The checkpoint flips, so the next PC of the last commit becomes the restart PC. In the
+journal the open entries of the ring become validated and ``start`` moves to ``tail`` at the same
+edge, or later if stores of the closing epoch are still in the insert pipeline (see below).
 
 The triggers are:
 
 * the interval count reaching INTERVAL, counting this cycle's commit,
 * the ring at or above the watermark with an open epoch,
-* a device load at the head of a port queue,
+* a device load at the head of a port queue that its replay entry does not answer,
+* an accepted device store whose epoch is still open,
 * a trap or SYSTEM commit, or one seen earlier in the open epoch,
 * a drain request, once the cores have been halted for 4 cycles,
 * COMMAND.FORCE_VP.
 
 The conditions are:
 
-* no store of the context in the core-port queues or in the journal's in-flight table,
+* no store of the context in the core-port queues or in the journal's match stage,
 * no decode of an open entry busy in the journal or forwarding,
 * the pending-store queues empty after this cycle's pop,
 * no error report of the context and no escalation in this cycle.
+
+Stores of the context may still be in the select or write stage at the VP. They have made their
+coalesce or allocate decision, and none reads the SRAM, so they land within a few cycles. The
+journal keeps the validate as pending for the ring until its in-flight table is empty, then
+validates the ring in the cycle after the last of those stores lands. While the validate is
+pending, the intake takes no store of that ring, so a store of the next epoch can neither
+coalesce into an entry of the closing epoch nor land in the closing range. A discard that arrives
+while the validate is pending is ignored, because the ring then holds no store of the discarded
+epoch. The close waits only on the landing of decided stores, which takes 1 to 2 cycles with
+the bank free.
+
+An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
+cycle and three cycles in the table, so with one store every four cycles the conditions never
+held, every watermark VP ran into the write hold, and split mode lost about 3% of its commit rate
+to that hold alone (`make perf` stall table).
 
 A trigger that has waited 8 cycles in the running state raises the write hold toward the ports
 until the VP. A trap or SYSTEM commit that cannot take its VP in the cycle of the commit halts the
@@ -516,6 +539,48 @@ An uncorrectable error in validated data, a journal state error, a rollback with
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
 cores are aborted and halted, the drain issues no further AW and ``reset_request_o`` rises. The
 drain also stops by itself in the cycle in which it decodes a double error.
+
+Device accesses
+~~~~~~~~~~~~~~~
+
+A core port sets its device-store flag when it accepts a device store, and holds every later
+store at AWREADY while the flag is set. The flag is the device-store trigger of the context. It
+is cleared by the VP of the context (the VP closes the epoch that holds the store) and by a
+squash, which discards it. A device store accepted in the VP cycle belongs to the next epoch, so
+its set wins over the clear.
+
+A device load at the head of a port queue first meets the replay entry (``srr_device_replay``)
+of the port. The entry holds one word address, the fill (data and response) and three marks:
+filled, consumed and committed.
+
+.. list-table:: Device load at the head of the port queue
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Entry
+     - Action
+   * - Free
+     - Device trigger. After the VP, with the context's journal empty, the drain idle and, in
+       lockstep, core 1's request confirmed, the load goes to the journal and on to memory.
+       Forwarding allocates the entry when it issues the read.
+   * - Held, not consumed, same word address
+     - No trigger. The load waits for the fill and for every earlier load of the port to be
+       answered, then takes its answer from the entry and leaves the queue. The entry is marked
+       consumed.
+   * - Held, not consumed, other word address
+     - Error report DEVICE_REPLAY, once until the next squash. The load is not sent.
+   * - Held and consumed
+     - The load waits until the entry is released. It raises the device trigger once the entry
+       has seen the earlier load's commit, because a VP taken ahead of that commit would not
+       release the entry and the stalled core would get no further device VP.
+
+The first answer of the read also consumes the entry when the response reaches a live load.
+Every squash of the port clears consumed and committed, because the rollback returns to a VP ahead
+of the load. The entry watches the aligned stream of its context for the load's commit. The core
+retires the load no earlier than the cycle of its R handshake, while records of older
+instructions can still be in the stagger line, so the watch starts 1 cycle after the answer in
+split mode and 3 cycles after it in lockstep, and takes the first load record after that. A VP
+that includes this record, the record of the VP cycle included, releases the entry.
 
 Drain handshake
 ~~~~~~~~~~~~~~~
@@ -649,6 +714,9 @@ Where the rules sit
    * - VP triggers and conditions, deferral hold, trap window, retry limit, rollback,
        escalation, device-load release, drain handshake
      - ``srr_sequencer_context.sv``, ``srr_sequencer.sv``, ``srr_sequencer_error_merge.sv``
+   * - Store hold behind an open device store, device replay entry
+     - ``srr_core_port.sv``, ``srr_device_replay.sv``, ``srr_forward_memory.sv``, assertions in
+       ``srr_device_replay_checker.sv``
    * - Registers, error log, counters, interrupt
      - ``srr_apb_regs.sv``, ``srr_apb_counter.sv``
 
@@ -679,9 +747,18 @@ select and reads those sources in the next stage. The model asserts that each lo
 newest byte of each lane it needs, and it checks one open entry per address and that memory
 equals the validated image once everything is empty. It leaves out the banks and their
 arbitration, ECC, the second context, device accesses, the port queue and reservations, memory
-latency, bursts and the wait of the drain for its B, and it holds one load per stage. It passes
-through 2,531,320 states, which took 535 seconds on a shared 8-core machine, past the 300 seconds
-that ``make model`` allows.
+latency, bursts and the wait of the drain for its B, and it holds one load per stage.
+
+To stay within the five minutes that ``make model`` allows, the model is cut down further. Every
+store writes the complement of the newest value of each byte it writes, so a load that returns a
+stale byte always differs from the expected value, and stores that rewrite the value a byte
+already holds are left out. A byte that returns to an older value after two stores is therefore
+not told apart from the newest one. The data of a drained or discarded slot, the bytes that a
+store does not write and the address of an empty slot are undefined, and the ring pointers and
+the age pointer of the in-flight table are set to 0 whenever the journal, the table and the
+pipeline are empty. Cut down this way, it passes
+through 589,868 states in 244 seconds (``make model``, 8 threads on a shared 8-core machine with
+a load average near 38). The protocol model took 41 seconds in the same run.
 
 The modelling had to decide these rules, which the RTL follows:
 
@@ -702,7 +779,6 @@ Differences from the specification
 These points of the RTL differ from the interface specification or from the plan. The design
 review names the tests and runs that show them.
 
-* There is no device replay entry. A rollback drops the response of an issued device read like
-  any other read, and the re-executed load reads the device again.
-* An accepted device store is not a VP trigger, and later stores are not held behind an open
-  device entry. A second device store to a word in one epoch allocates a second open entry.
+* The replay entry recognizes the device load's commit as the first load record of its context
+  on the aligned stream after the answer. This relies on an in-order core that retires every
+  older instruction before it presents the load's AR, as the behavioral core model does.

@@ -479,6 +479,172 @@ module srr_tests;
     end
   endtask
 
+  // Load latency from the AR handshake to the R handshake, by the sources the lookup found
+  localparam int unsigned NumLatencyClasses = 7;
+  localparam int unsigned LatencyReadCycles = 4;
+
+  bit latency_watch;
+  longint unsigned latency_accept[NumCores][$];
+  int unsigned latency_pending_class[NumCores][$];
+  int unsigned latency_minimum[NumLatencyClasses];
+  int unsigned latency_maximum[NumLatencyClasses];
+  longint unsigned latency_loads[NumLatencyClasses];
+
+  initial begin
+    latency_watch = 1'b0;
+  end
+
+  function automatic string latency_class_name(input int unsigned index);
+    case (index)
+      0: return "memory only";
+      1: return "in-flight bytes";
+      2: return "one journal entry";
+      3: return "two entries, different banks";
+      4: return "two entries, one bank";
+      5: return "journal and memory";
+      default: return "other";
+    endcase
+  endfunction
+
+  // Name the sources of a load from its lookup: in-flight lanes, supplying entries and memory
+  function automatic int unsigned latency_class(input srr_load_lookup_t lookup,
+                                                input logic [JournalEntries-1:0] match,
+                                                input srr_tag_t [JournalEntries-1:0] tags);
+    int unsigned entries;
+    int unsigned first_slot;
+    int unsigned second_slot;
+    srr_strb_t   covered;
+    covered = lookup.inflight_lanes;
+    entries = 0;
+    first_slot = 0;
+    second_slot = 0;
+    for (int slot = 0; slot < int'(JournalEntries); slot++) begin
+      if (match[slot] && tags[slot].written && !(tags[slot].validated &&
+                                                  tags[slot].newer_validated)) begin
+        if (entries == 0) begin
+          first_slot = slot;
+        end else begin
+          second_slot = slot;
+        end
+        entries++;
+        covered |= tags[slot].mask;
+      end
+    end
+    if ((lookup.lanes & ~covered) != '0) begin
+      return (covered == '0) ? 0 : 5;
+    end
+    if (lookup.inflight_lanes != '0) begin
+      return (entries == 0) ? 1 : 6;
+    end
+    if (entries == 1) begin
+      return 2;
+    end
+    if (entries == 2) begin
+      return (first_slot % NumBanks != second_slot % NumBanks) ? 3 : 4;
+    end
+    return 6;
+  endfunction
+
+  // Watch every core port and the journal lookups while the test runs
+  always @(posedge srr_tb_top.clk) begin
+    if (latency_watch) begin
+      // Lockstep core 1 gets core 0's answers and looks nothing up, so only core 0 is timed
+      for (int core = 0; core < ((srr_tb_top.mode == MODE_SPLIT) ? NumCores : 1); core++) begin
+        if (srr_tb_top.core_axi_req[core].ar_valid && srr_tb_top.core_axi_rsp[core].ar_ready) begin
+          latency_accept[core].push_back(srr_tb_top.cycle);
+        end
+        if (srr_tb_top.core_axi_rsp[core].r_valid && srr_tb_top.core_axi_req[core].r_ready &&
+            latency_accept[core].size() != 0) begin
+          int unsigned index;
+          int unsigned latency;
+          index = NumLatencyClasses - 1;
+          if (latency_pending_class[core].size() != 0) begin
+            index = latency_pending_class[core].pop_front();
+          end
+          latency = int'(srr_tb_top.cycle - latency_accept[core].pop_front());
+          if (latency_loads[index] == 0 || latency < latency_minimum[index]) begin
+            latency_minimum[index] = latency;
+          end
+          if (latency > latency_maximum[index]) begin
+            latency_maximum[index] = latency;
+          end
+          latency_loads[index]++;
+        end
+      end
+      if (srr_tb_top.u_dut.u_journal.journal_forward_lookup_valid_o &&
+          srr_tb_top.u_dut.u_journal.forward_journal_lookup_ready_i) begin
+        latency_pending_class[srr_tb_top.u_dut.u_journal.journal_forward_lookup_o.core].push_back(
+            latency_class(
+            srr_tb_top.u_dut.u_journal.journal_forward_lookup_o,
+            srr_tb_top.u_dut.u_journal.journal_forward_lookup_match_o,
+            srr_tb_top.u_dut.u_journal.journal_tags_o
+            ));
+      end
+    end
+  end
+
+  // Run the latency program in each mode with fixed memory timing and print one table per mode
+  task automatic test_load_latency();
+    for (int mode = 0; mode < 2; mode++) begin
+      note($sformatf(
+           "load_latency: %s mode, memory reads take %0d cycles, drain writes 200",
+           mode_name(
+               srr_mode_e'(mode)
+           ),
+           LatencyReadCycles
+           ));
+      prepare(srr_mode_e'(mode), "t_latency", "t_latency", 256);
+
+      // Keep validated entries in the journal while the loads look them up
+      srr_tb_top.u_mem.set_write_latency(200);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.u_mem.set_read_latency(LatencyReadCycles, LatencyReadCycles);
+      for (int index = 0; index < int'(NumLatencyClasses); index++) begin
+        latency_minimum[index] = 0;
+        latency_maximum[index] = 0;
+        latency_loads[index]   = 0;
+      end
+      for (int core = 0; core < NumCores; core++) begin
+        latency_accept[core].delete();
+        latency_pending_class[core].delete();
+      end
+      latency_watch = 1'b1;
+      srr_tb_top.boot();
+      finish_program();
+      latency_watch = 1'b0;
+
+      note($sformatf(
+           "load_latency: %s mode, AR handshake to R handshake in cycles",
+           mode_name(
+               srr_mode_e'(mode)
+           )
+           ));
+      for (int index = 0; index < int'(NumLatencyClasses); index++) begin
+        if (latency_loads[index] != 0) begin
+          note($sformatf(
+               "load_latency:   %-30s %3d to %3d over %0d loads",
+               latency_class_name(
+                   index
+               ),
+               latency_minimum[index],
+               latency_maximum[index],
+               latency_loads[index]
+               ));
+        end
+      end
+
+      // Every class the mode can form must have been measured
+      for (int index = 0; index < 5; index++) begin
+        if (index == 3 && srr_mode_e'(mode) == MODE_SPLIT) begin
+          continue;
+        end
+        check(latency_loads[index] != 0, $sformatf(
+              "load_latency: no load of class %s", latency_class_name(index)));
+      end
+      check(latency_loads[NumLatencyClasses-1] == 0, "load_latency: a load fell in no class");
+    end
+  endtask
+
   // A full journal while memory stalls
   task automatic test_full_journal();
     logic [31:0] occupancy;
@@ -1156,6 +1322,8 @@ module srr_tests;
   endtask
 
   // Programs on random memory timing, with upsets, forced VPs and drain handshakes
+  int unsigned random_escalations;
+
   task automatic test_random();
     int unsigned rounds;
     random_state = srr_tb_top.seed * 32'h2545_F491 + 32'd101;
@@ -1163,6 +1331,7 @@ module srr_tests;
       random_state = 32'd1;
     end
     rounds = 2;
+    random_escalations = 0;
     for (int round = 0; round < int'(rounds); round++) begin
       srr_mode_e mode;
       int unsigned first;
@@ -1195,13 +1364,17 @@ module srr_tests;
            ));
       srr_tb_top.boot();
 
-      // Upsets and commands while the program runs; stop when every core is at halt
+      // Upsets and commands while the program runs; stop when every core is at halt or the
+      // block has escalated
       injected = 0;
       finished = 1'b0;
       gap = 3 * interval + 400;
       fork
         begin
-          srr_tb_top.wait_halt();
+          while ((srr_tb_top.at_halt & srr_tb_top.running_cores()) !=
+                 srr_tb_top.running_cores() && !srr_tb_top.reset_request) begin
+            @(posedge srr_tb_top.clk);
+          end
           finished = 1'b1;
         end
         begin
@@ -1210,15 +1383,16 @@ module srr_tests;
             int unsigned action;
             int unsigned core;
             srr_tb_top.wait_cycles(draw_range(gap / 4, gap));
-            if (finished) begin
-              break;
-            end
-            if (srr_tb_top.reset_request) begin
-              srr_tb_top.error("random: the block escalated");
+            if (finished || srr_tb_top.reset_request) begin
               break;
             end
             action = draw() % 8;
             core   = (mode == MODE_SPLIT || action == 0) ? draw() % 2 : 0;
+
+            // Re-arm the log before each upset, so that an escalation logs its own cause
+            if (action < 6) begin
+              expect_write_okay(RegErrInfo, ErrInfoValid, "random: ERR_INFO clear");
+            end
             if (action < 4) begin
               raise_parity(int'(core));
               injected++;
@@ -1243,6 +1417,12 @@ module srr_tests;
           end
         end
       join
+
+      // An escalation ends the round; the next round resets the block
+      if (srr_tb_top.reset_request) begin
+        random_escalation(round, mode, injected);
+        continue;
+      end
       srr_tb_top.wait_cycles(100);
       finish_program();
 
@@ -1256,6 +1436,39 @@ module srr_tests;
       check(injected == 0 || info[31], "random: upsets but no error logged");
       expect_register(RegStatus, 32'h0, StatusEscalated, "random: no escalation");
     end
+    note($sformatf("random: %0d rounds, %0d escalated", rounds, random_escalations));
+  endtask
+
+  // An upset may escalate only where the specification turns its rollback into an escalation:
+  // inside the trap or SYSTEM window (cause 12) or past the retry limit (cause 11)
+  task automatic random_escalation(input int round, input srr_mode_e mode,
+                                   input int unsigned injected);
+    logic [31:0] info;
+    logic [31:0] status;
+    int ctx;
+    random_escalations++;
+    read_register(RegErrInfo, info);
+    read_register(RegStatus, status);
+    ctx = int'(info[4]);
+    note($sformatf(
+         "random: round %0d escalated after %0d upsets, ERR_INFO %08x", round, injected, info));
+    check(injected != 0, "random: escalation with no upset injected");
+    check(status[2], $sformatf("random: reset request without STATUS.ESCALATED, %08x", status));
+    check(info[31], "random: escalation with no error logged");
+    check(mode == MODE_SPLIT || ctx == 0, $sformatf("random: escalation logged for context %0d", ctx
+          ));
+    if (info[3:0] == 4'(ERR_SYSTEM_WINDOW)) begin
+      check(srr_tb_top.u_campaign.system_window(ctx), $sformatf(
+            "random: cause 12 with no trap or SYSTEM commit of context %0d since its VP", ctx));
+    end else if (info[3:0] == 4'(ERR_RETRY_LIMIT)) begin
+      check(srr_tb_top.u_campaign.retry_reached(ctx), "random: cause 11 below the retry limit");
+    end else begin
+      srr_tb_top.error(
+          $sformatf(
+          "random: escalation with cause %0d, which an upset of a core may not escalate", info[3:0]
+          ));
+    end
+    check(srr_tb_top.irq, "random: irq_o low after escalation");
   endtask
 
   // An error during a restore starts the beats again
@@ -1404,6 +1617,94 @@ module srr_tests;
     end
   endtask
 
+  // Two device stores and a memory store between them in one epoch, then back-to-back device
+  // loads, with upsets. Each doorbell must see the flag word as program order left it.
+  task automatic test_device_pairs();
+    localparam logic [31:0] FlagWord = 32'h8008_0000;
+    random_state = srr_tb_top.seed * 32'h2C1B_3C6D + 32'd11;
+    for (int mode = 0; mode < 2; mode++) begin
+      int unsigned injected;
+      bit finished;
+      logic [31:0] a0;
+      logic [31:0] rollbacks;
+      logic [31:0] seen_flag[$];
+      longint unsigned pushes_seen;
+      note($sformatf("device_pairs: %s mode", mode_name(srr_mode_e'(mode))));
+      prepare(srr_mode_e'(mode), "t_device_pairs", "t_spin", 256);
+      srr_tb_top.u_periph.clear_counters();
+      srr_tb_top.boot();
+      injected = 0;
+      finished = 1'b0;
+      pushes_seen = 0;
+      fork
+        begin
+          srr_tb_top.wait_halt();
+          finished = 1'b1;
+        end
+        begin
+          // Stop injecting well before the program's closing SYSTEM instruction, because an
+          // upset after it escalates as specified
+          srr_tb_top.wait_cycles(200);
+          while (!finished && injected < 8) begin
+            srr_tb_top.wait_cycles(draw_range(40, 120));
+            if (!finished) begin
+              raise_parity(0);
+              injected++;
+            end
+          end
+        end
+        begin
+          // Sample the flag word in memory at every doorbell
+          while (!finished) begin
+            @(negedge srr_tb_top.clk);
+            if (srr_tb_top.u_periph.fifo_pushes != pushes_seen) begin
+              pushes_seen = srr_tb_top.u_periph.fifo_pushes;
+              seen_flag.push_back(srr_tb_top.u_mem.read_word(FlagWord));
+            end
+          end
+        end
+      join
+      srr_tb_top.quiesce();
+      a0 = srr_tb_top.u_core0.get_register(10);
+      read_rollbacks(rollbacks);
+      note($sformatf(
+           "device_pairs: %0d upsets, %0d rollbacks, %0d side effects",
+           injected,
+           rollbacks,
+           srr_tb_top.u_periph.side_effects
+           ));
+      check(a0 == 32'd210, $sformatf("device_pairs: sum of SEQUENCE reads %0d, expected 210", a0));
+      check(srr_tb_top.u_periph.fifo_pushes == 20, $sformatf(
+            "device_pairs: %0d FIFO pushes, expected 20", srr_tb_top.u_periph.fifo_pushes));
+      check(srr_tb_top.u_periph.side_effects == 40, $sformatf(
+            "device_pairs: %0d side effects, expected 40", srr_tb_top.u_periph.side_effects));
+      check(rollbacks == injected, $sformatf(
+            "device_pairs: %0d upsets gave %0d rollbacks", injected, rollbacks));
+      check(srr_tb_top.u_mem.read_word(FlagWord) == 32'd2, "device_pairs: final flag word");
+      check(seen_flag.size() == 20, $sformatf(
+            "device_pairs: flag sampled at %0d doorbells", seen_flag.size()));
+      foreach (seen_flag[index]) begin
+        check(seen_flag[index] == ((index % 2 == 0) ? 32'd1 : 32'd2), $sformatf(
+              "device_pairs: doorbell %0d saw flag %0d", index, seen_flag[index]));
+      end
+
+      // The accesses came in program order: two pushes of one value, then two reads
+      for (int index = 0; index < int'(srr_tb_top.u_periph.log_size()) && index < 40; index++) begin
+        logic write;
+        logic [11:0] offset;
+        logic [31:0] data;
+        srr_tb_top.u_periph.log_entry(index, write, offset, data);
+        if (index % 4 < 2) begin
+          check(write && offset == PeriphFifo && data == 32'(10 - index / 4), $sformatf(
+                "device_pairs: access %0d is %0d %03x %08x", index, write, offset, data));
+        end else begin
+          check(!write && offset == PeriphSequence, $sformatf(
+                "device_pairs: access %0d is %0d %03x", index, write, offset));
+        end
+      end
+    end
+  endtask
+
   // Mode changes through the drain handshake
   task automatic test_drain_switch();
     note("drain_switch: lockstep, then split, then lockstep again");
@@ -1437,24 +1738,160 @@ module srr_tests;
     note($sformatf("drain_switch: running in %s mode", mode_name(mode)));
   endtask
 
-  // Test selection
+  // Loads looked up while a VP validates the entries they read. Drain writes are held, so that
+  // memory does not yet hold the bytes of the validated entry, and are let go only while core 0
+  // retires nothing, because a load may have to wait for an older entry to drain.
+  int unsigned vp_load_spans;
+  int unsigned vp_load_releases;
+  bit [15:0] vp_load_offsets;
+
+  task automatic watch_vp_loads();
+    bit load_open;
+    longint unsigned accepted;
+    longint unsigned last_commits;
+    int unsigned quiet;
+    load_open = 1'b0;
+    accepted = 0;
+    last_commits = srr_tb_top.commits[0];
+    quiet = 0;
+    forever begin
+      @(negedge srr_tb_top.clk);
+
+      // Count the VPs that come while a load of core 0 is in the block
+      if (load_open && srr_tb_top.validate[0]) begin
+        vp_load_spans++;
+        if (srr_tb_top.cycle - accepted < 16) begin
+          vp_load_offsets[4'(srr_tb_top.cycle-accepted)] = 1'b1;
+        end
+      end
+      if (srr_tb_top.dut_core_axi_req[0].ar_valid && srr_tb_top.dut_core_axi_rsp[0].ar_ready) begin
+        load_open = 1'b1;
+        accepted  = srr_tb_top.cycle;
+      end
+      if (srr_tb_top.dut_core_axi_rsp[0].r_valid && srr_tb_top.dut_core_axi_req[0].r_ready) begin
+        load_open = 1'b0;
+      end
+
+      // Let the drain go while core 0 stands still, hold it again once it moves
+      if (srr_tb_top.commits[0] != last_commits) begin
+        last_commits = srr_tb_top.commits[0];
+        quiet = 0;
+        srr_tb_top.u_mem.set_write_outstanding(0);
+      end else begin
+        quiet++;
+        if (quiet == 300) begin
+          vp_load_releases++;
+          srr_tb_top.u_mem.set_write_outstanding(8);
+        end
+      end
+    end
+  endtask
+
+  task automatic test_vp_load();
+    for (int mode = 0; mode < 2; mode++) begin
+      note($sformatf(
+           "vp_load: %s mode, interval 16, drain writes held", mode_name(srr_mode_e'(mode))));
+      prepare(srr_mode_e'(mode), "t_vp_load", "t_vp_load", 16);
+      vp_load_spans = 0;
+      vp_load_releases = 0;
+      vp_load_offsets = '0;
+      srr_tb_top.u_mem.set_write_outstanding(0);
+      srr_tb_top.boot();
+      fork
+        watch_vp_loads();
+      join_none
+      srr_tb_top.wait_halt();
+      disable fork;
+      srr_tb_top.u_mem.set_write_outstanding(8);
+      note($sformatf(
+           "vp_load: %0d VPs while a load was in the block, at offsets %04x, drain let go %0d times",
+           vp_load_spans,
+           vp_load_offsets,
+           vp_load_releases
+           ));
+      check(vp_load_spans != 0, "vp_load: no VP came while a load of core 0 was in the block");
+      finish_program();
+    end
+  endtask
+
+  // Test selection. Start each test in a fork of its own, so that Verilator builds it as a
+  // separate coroutine, because inlined together the tests make one C++ function too large to
+  // compile in reasonable time.
   task automatic run(input string name);
     random_state = srr_tb_top.seed + 32'd1;
     case (name)
-      "programs_lockstep": test_programs(MODE_LOCKSTEP);
-      "programs_split": test_programs(MODE_SPLIT);
-      "store_merge": test_store_merge();
-      "load_sources": test_load_sources();
-      "full_journal": test_full_journal();
-      "drain_slverr": test_drain_slverr();
-      "core_bursts": test_core_bursts();
-      "reset_traffic": test_reset_traffic();
-      "registers": test_registers();
-      "random": test_random();
-      "restore_error": test_restore_error();
-      "system_escalation": test_system_escalation();
-      "device_once": test_device_once();
-      "drain_switch": test_drain_switch();
+      "programs_lockstep":
+      fork
+        test_programs(MODE_LOCKSTEP);
+      join
+      "programs_split":
+      fork
+        test_programs(MODE_SPLIT);
+      join
+      "store_merge":
+      fork
+        test_store_merge();
+      join
+      "load_sources":
+      fork
+        test_load_sources();
+      join
+      "full_journal":
+      fork
+        test_full_journal();
+      join
+      "drain_slverr":
+      fork
+        test_drain_slverr();
+      join
+      "core_bursts":
+      fork
+        test_core_bursts();
+      join
+      "reset_traffic":
+      fork
+        test_reset_traffic();
+      join
+      "registers":
+      fork
+        test_registers();
+      join
+      "random":
+      fork
+        test_random();
+      join
+      "restore_error":
+      fork
+        test_restore_error();
+      join
+      "system_escalation":
+      fork
+        test_system_escalation();
+      join
+      "device_once":
+      fork
+        test_device_once();
+      join
+      "drain_switch":
+      fork
+        test_drain_switch();
+      join
+      "vp_load":
+      fork
+        test_vp_load();
+      join
+      "load_latency":
+      fork
+        test_load_latency();
+      join
+      "campaign":
+      fork
+        srr_tb_top.u_campaign.run();
+      join
+      "device_pairs":
+      fork
+        test_device_pairs();
+      join
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase
     srr_tb_top.u_model.report();
