@@ -537,8 +537,15 @@ the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
-cores are aborted and halted, the drain issues no further AW and ``reset_request_o`` rises. The
-drain also stops by itself in the cycle in which it decodes a double error.
+cores are aborted and halted and ``reset_request_o`` rises. The drain is stopped earlier, at D+1,
+from the OR of the registered reports, before the escalation is decided, so the stop adds no
+logic to the decision path. In that cycle the drain issues no AW and sends no W beat of the AW
+held in its register, and the memory port takes no AW from the drain. No AWVALID therefore rises
+after the error flag. An AW that the port has already taken into its register slice stays
+presented, and so do its beats. If the report turns out to be a rollback, the drain resumes in
+the next cycle, having lost that one cycle. An escalation on a trap or SYSTEM record retired
+during the abort has no report of its own in that cycle, so the drain stops one cycle after the
+decision. The drain also stops by itself in the cycle in which it decodes a double error.
 
 Device accesses
 ~~~~~~~~~~~~~~~

@@ -136,6 +136,7 @@ module srr_drain
   logic [BurstLengthWidth-1:0] w_beat_q;
   logic w_pending;
   logic w_load;
+  logic w_hold;
   logic w_last;
 
   // B and frees
@@ -377,7 +378,11 @@ module srr_drain
 
   // Send W beats in AW order
   assign w_pending = transaction_w_q != transaction_write_q;
-  assign w_load = w_pending && (!w_valid_q || mem_drain_w_ready_i);
+
+  // Keep the beats of an AW that the stop holds back off the port as well
+  assign w_hold = seq_drain_stop_i && aw_valid_q
+      && (transaction_w_q == transaction_write_q - TransactionPointerWidth'(1));
+  assign w_load = w_pending && !w_hold && (!w_valid_q || mem_drain_w_ready_i);
   assign w_last = w_beat_q == w_length - BurstLengthWidth'(1);
 
   always_comb begin

@@ -20,9 +20,18 @@ module srr_mem_port
     output logic         mem_drain_b_valid_o,
     output srr_axi_b_t   mem_drain_b_o,
     input  logic         drain_mem_b_ready_i,
+    input  logic         seq_mem_stop_i,
     output srr_axi_req_t mem_axi_req_o,
     input  srr_axi_rsp_t mem_axi_rsp_i
 );
+
+  logic aw_skid_valid;
+  logic aw_skid_ready;
+
+  // Hold the drain's AW outside the port while stopped. The stop rises in the cycle of the error
+  // flag, and an AW taken in that cycle would reach memory in the next one.
+  assign aw_skid_valid = drain_mem_aw_valid_i && !seq_mem_stop_i;
+  assign mem_drain_aw_ready_o = aw_skid_ready && !seq_mem_stop_i;
 
   // Write address
   srr_mem_port_skid #(
@@ -30,9 +39,9 @@ module srr_mem_port
   ) u_aw_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (drain_mem_aw_valid_i),
+      .in_valid_i (aw_skid_valid),
       .in_data_i  (drain_mem_aw_i),
-      .in_ready_o (mem_drain_aw_ready_o),
+      .in_ready_o (aw_skid_ready),
       .out_valid_o(mem_axi_req_o.aw_valid),
       .out_data_o (mem_axi_req_o.aw),
       .out_ready_i(mem_axi_rsp_i.aw_ready)

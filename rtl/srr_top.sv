@@ -394,6 +394,7 @@ module srr_top
       .mem_drain_b_valid_o   (mem_drain_b_valid),
       .mem_drain_b_o         (mem_drain_b),
       .drain_mem_b_ready_i   (drain_mem_b_ready),
+      .seq_mem_stop_i        (seq_drain_stop),
       .mem_axi_req_o         (mem_axi_req_o),
       .mem_axi_rsp_i         (mem_axi_rsp_i)
   );

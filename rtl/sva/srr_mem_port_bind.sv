@@ -18,6 +18,7 @@ bind srr_mem_port srr_mem_port_checker u_mem_port_checker (
     .drain_b_valid_i   (mem_drain_b_valid_o),
     .drain_b_i         (mem_drain_b_o),
     .drain_b_ready_i   (drain_mem_b_ready_i),
+    .stop_i            (seq_mem_stop_i),
     .mem_req_i         (mem_axi_req_o),
     .mem_rsp_i         (mem_axi_rsp_i)
 );

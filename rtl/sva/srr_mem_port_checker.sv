@@ -20,6 +20,7 @@ module srr_mem_port_checker
     input logic         drain_b_valid_i,
     input srr_axi_b_t   drain_b_i,
     input logic         drain_b_ready_i,
+    input logic         stop_i,
     input srr_axi_req_t mem_req_i,
     input srr_axi_rsp_t mem_rsp_i
 );
@@ -105,6 +106,10 @@ module srr_mem_port_checker
 
   assert_forward_r_stable :
   assert property (stable_until_ready(forward_r_valid_i, forward_r_ready_i, forward_r_i));
+
+  // No AWVALID rises toward memory once the stop is high
+  assert_no_aw_rise_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |=> !$rose(mem_req_i.aw_valid));
 
   // Nothing is accepted while in reset
   assert_ready_low_in_reset :

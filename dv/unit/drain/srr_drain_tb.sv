@@ -76,6 +76,9 @@ module srr_drain_tb;
   logic                                      aw_valid_prev;
   logic                                      aw_handshake_prev;
   logic                                      stop_prev;
+  logic                                      mem_aw_valid_prev;
+  int unsigned                               mem_aw_count;
+  int unsigned                               mem_w_last_count;
   srr_addr_t                                 read_expected_q     [          $];
 
   initial begin
@@ -135,6 +138,7 @@ module srr_drain_tb;
       .mem_drain_b_valid_o   (b_valid),
       .mem_drain_b_o         (b),
       .drain_mem_b_ready_i   (b_ready),
+      .seq_mem_stop_i        (stop),
       .mem_axi_req_o         (mem_req),
       .mem_axi_rsp_i         (mem_rsp)
   );
@@ -294,6 +298,13 @@ module srr_drain_tb;
         end
       end
 
+      // No AWVALID rises toward memory after a stop cycle
+      if (mem_req.aw_valid && !mem_aw_valid_prev && stop_prev) begin
+        fail($sformatf("AWVALID to %h rises on the memory port after the stop", mem_req.aw.addr));
+      end
+      if (mem_req.aw_valid && mem_rsp.aw_ready) mem_aw_count++;
+      if (mem_req.w_valid && mem_rsp.w_ready && mem_req.w.last) mem_w_last_count++;
+
       // A new AW must not rise after a stop or an uncorrectable beat
       if (aw_valid && (!aw_valid_prev || aw_handshake_prev)) begin
         if (stop_prev) begin
@@ -315,6 +326,7 @@ module srr_drain_tb;
     aw_valid_prev     <= rst_n && aw_valid;
     aw_handshake_prev <= rst_n && aw_valid && aw_ready;
     stop_prev         <= stop;
+    mem_aw_valid_prev <= rst_n && mem_req.aw_valid;
   end
 
   // Reset every model together with the block
@@ -622,6 +634,34 @@ module srr_drain_tb;
     end_test("stop");
   endtask
 
+  // A stop raised as the drain's AW register fills keeps that AW and its beats off memory
+  task automatic test_stop_flag();
+    for (int delay = 0; delay < 3; delay++) begin
+      begin_test($sformatf("stop_flag_%0d", delay), MODE_SPLIT, 100, 100, 60, 8);
+      fork
+        produce(0, 96, 4, 0, 8, 0, -1);
+        produce(1, 96, 4, 0, 8, 0, -1);
+        begin
+          repeat (40) @(negedge clk);
+          while (!(aw_valid && (!aw_valid_prev || aw_handshake_prev))) @(negedge clk);
+          repeat (delay) @(negedge clk);
+          stop = 1'b1;
+          repeat (200) @(negedge clk);
+          if (mem_aw_count != mem_w_last_count || mem_req.w_valid) begin
+            fail($sformatf(
+                 "%0d AWs and %0d last W beats taken by memory while stopped",
+                 mem_aw_count,
+                 mem_w_last_count
+                 ));
+          end
+          stop = 1'b0;
+        end
+      join
+      wait_drained();
+      end_test($sformatf("stop_flag_%0d", delay));
+    end
+  endtask
+
   task automatic test_write_errors(srr_mode_e mode);
     string name;
     name = (mode == MODE_LOCKSTEP) ? "write_errors_lockstep" : "write_errors_split";
@@ -883,6 +923,7 @@ module srr_drain_tb;
     test_random(MODE_LOCKSTEP, 1500);
     test_random(MODE_SPLIT, 1000);
     test_stop();
+    test_stop_flag();
     test_write_errors(MODE_LOCKSTEP);
     test_write_errors(MODE_SPLIT);
     test_corrected(MODE_LOCKSTEP);

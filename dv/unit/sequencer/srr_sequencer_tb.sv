@@ -828,8 +828,20 @@ module srr_sequencer_tb;
     start_cores(1'b0);
     flag_error(0, ERR_PARITY, 1'b0, 1'b0);
     wait_state(0, CTX_RUNNING, 60, "first rollback");
-    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
-    wait_cycles(2);
+    @(negedge clk);
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h100,
+        syndrome: 8'h5A
+    };
+    #1;
+    check(drain_stop && !escalated, "drain stopped in the flag cycle, before the escalation");
+    @(negedge clk);
+    commit_error[0] = '0;
+    wait_cycles(1);
     check(escalated && reset_request && drain_stop, "second error of the epoch escalates");
     check(core_halt == 2'b11 || core_abort == 2'b11, "cores stopped");
     check(irq, "escalation interrupt");
