@@ -716,7 +716,7 @@ Where the rules sit
    * - Lane priority, wait on older validated entries, memory read after the lookup, slot hold
      - ``srr_forward_select.sv``, ``srr_forward.sv``, ``srr_forward_memory.sv``
    * - In-order drain, bursts, 8 outstanding, device writes alone, SLVERR, containment
-     - ``srr_drain.sv``, ``srr_drain_lane.sv``
+     - ``srr_drain.sv``, ``srr_drain_lane.sv``, ``srr_mem_port.sv``
    * - Two-slot checkpoint, VP flip, scrubber, restore stream, file copy
      - ``srr_checkpoint_file.sv``, ``srr_checkpoint_stream.sv``, ``srr_checkpoint.sv``
    * - VP triggers and conditions, deferral hold, trap window, retry limit, rollback,

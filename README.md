@@ -118,6 +118,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
+| Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake now stop in the cycle of every error flag, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). These changes have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
 | Cells 126,986 and flops 21,285 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The tag array alone is about 35,000 cells (128-way compare, parity trees and flag updates); the excess has not yet been broken down unit by unit against the plan |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
