@@ -44,6 +44,9 @@ Findings
      - ``make unit-checkpoint`` (``test_vp_cycle_write``) passes.
        ``model/srr_protocol.m`` rule "validate with a register commit in the same cycle" passes,
        and the model fails when the write is applied after the flip.
+       ``vp_register_write`` passes: in each mode it rolls back three times to a VP whose cycle
+       wrote a register already dirty in the closing epoch and three times to one that wrote a
+       clean register, and checks the restored value and the restart PC.
    * - R3
      - A descriptor store to memory and then a doorbell store to a device drain on one AXI ID.
        AXI orders same-ID writes only per slave, so the device can start before the descriptor
@@ -88,6 +91,10 @@ Findings
        once the mirror has paid what it owed (``srr_lockstep_axi.sv``).
      - ``make unit-coreside`` (lockstep read address mismatch detected, core 1 served by port 1
        during rollbacks) passes. ``device_once`` in lockstep.
+       ``lockstep_load_address`` passes: the base register of core 0 is flipped just before a
+       load three times, so core 0 reads a neighbouring word, and each time the block logs an
+       AXI mismatch (cause 2), counts it in CNT_RB_AXI and restarts within 25 cycles of core 1's
+       differing request.
    * - R7
      - A store presented after the error flag but accepted after the discard lands in the new
        epoch. Commit records in the stagger line set dirty bits after the discard. A core holding
@@ -101,6 +108,9 @@ Findings
        reaches memory. Its split round passes (138 upsets, 138 rollbacks). Its lockstep round at
        interval 16 ends in an escalation, which the reference model predicts and the test does
        not expect, so the test fails on its watchdog. This is not analysed yet.
+       ``full_journal_error`` passes in both modes: core 0 held at AWREADY by a full journal
+       with memory stalled, a parity error, the held store accepted and answered before the
+       restart, and the restart within 48 cycles of the flag while memory stays stalled.
    * - R8
      - A device read outstanding at a rollback is done twice: its response is dropped, the
        replay buffer stays empty, and the re-executed load reads the device again. A VP after the
@@ -127,6 +137,10 @@ Findings
      - ``make unit-sequencer`` (``test_system_window``) passes. ``system_escalation`` passes.
        It relies on the commit interface taking a parity input one cycle ahead of its record,
        so that a parity error in the cycle of the CSR commit blocks the VP of that cycle.
+       ``csr_window`` passes in both modes: a parity error 0 to 5 cycles after ``csrw mscratch``
+       escalates with cause 12 when it is flagged before the VP that follows the CSR commit,
+       and rolls back when flagged after it. In lockstep the VP comes 3 cycles after the
+       commit, so only the error in the commit cycle falls inside the window.
    * - R10
      - A validated, issued entry with a tag upset waits for its repair. Its B frees it, a held
        store reallocates it, and the repair writes the old address over the new entry's tag.
@@ -141,6 +155,8 @@ Findings
        flip, each with a store waiting to reallocate the head slot of a full ring),
        ``repair_with_waiting_load`` and ``repair_uncorrectable``. ``make unit-drain``:
        ``test_free_hold`` and ``test_tag_upset``.
+       No top-level test: a tag upset cannot be injected from the ports, and the specification
+       names no injection point.
    * - R11
      - Core 1's parity error during its delayed restore restarts everything after core 0 already
        runs (51 cycles). A core holding AWVALID against a full journal does not acknowledge a
@@ -153,16 +169,29 @@ Findings
        ``make unit-sequencer`` (``test_rollback``, ``test_restore_restart``) passes. The
        reference model checks 48 cycles on each recovery of the top-level runs, counted from
        the abort, which comes 2 cycles after detection (worst 23 cycles).
+       Every directed test of ``srr_directed_tests.sv`` measures the cycles from the latest
+       error flag to the restart of the last core of each rollback and fails above 48.
+       ``restore_restart`` raises the second error 2, 9, 15 and 16 cycles after beat 0 on core
+       1 in lockstep (16 is after core 0's restart), 15 on core 0, and 2 and 15 in split mode.
+       ``retry_limit`` passes (RETRY_LIMIT 0, 1 and 2, and a VP between errors restarting the
+       count).
+       ``vp_error`` passes: a parity error flagged in the cycle of a VP seen in a reference run
+       of the same seed takes no VP and one discard, and the cores restart at the previous VP's
+       PC. ``restore_restart`` fails at the last beat (15 cycles after beat 0): both cores are
+       restarted with abort still high and the beats do not start again. The earlier offsets
+       pass. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
+       mode, from the latest flag to the last restart.
    * - R12
      - Counting all features of the plan gives about 16,500 flops, and sg13g2 has no enable
        flop, so the design comes to about 65,000 cells, past the 40,000 at which a reduced-size
        layout is allowed.
      - Medium
-     - Wide word registers (tag fields, checkpoint slots) are written through
+     - Wide word registers (tag fields, checkpoint slots, drain beat buffers) are written through
        ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs at
        a journal depth of 32 from the same config.
-     - ``make synth``: 127,355 cells, 21,397 flops, 256 clock gates and the two macros. The
-       cell count is far above the plan's figure and stands in the README's known issues.
+     - ``make synth``: 117,125 cells, 20,930 flops, 272 clock gates and the two macros, with a
+       table per unit. The cell count is far above the plan's figure, mostly per-entry compare
+       and parity logic of the tag array, and stands in the README's known issues.
        ``make pnr`` has not been run.
    * - R13
      - One program run per injection at about 30,000 cycles is 6×10^8 cycles for 20,000 upsets,
@@ -280,5 +309,38 @@ The results in the table come from these runs.
    * - ``make synth``
      - 127,355 cells, 21,397 flops, 256 clock gates and 2 RAM macros at full size. Worst setup
        slack +1.95 ns at the slow corner before placement.
+
+The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with the lines of
+``dv/tb/tests.list``, on the RTL before the tag repair and the halted-port squash were merged.
+
+.. list-table:: Directed runs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Result
+   * - ``vp_error``, ``vp_register_write``, ``full_journal_error``, ``csr_window``,
+       ``retry_limit``, ``lockstep_load_address``
+     - Pass. 22 to 25 cycles from the latest error flag to the last restart.
+   * - ``containment``
+     - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep. Run again
+       after the merge, with the same result, as was ``device_order``.
+   * - ``restore_restart``
+     - Fails at an error flagged on the last beat, where the assertion ``restore_when_halt``
+       then stops the run, so its later cases did not run. Passes at 2 and 9 cycles after
+       beat 0.
+   * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
+       ``device_after_response``, ``device_after_commit``, ``device_forced_vp``,
+       ``device_second_store``
+     - Fail (see R3, R4 and R8).
+   * - ``drain_switch_error``
+     - Pass. Lockstep to split and back under traffic with a parity error in two handshakes,
+       24 cycles worst.
+   * - ``split_rollback_drain``
+     - Fails its check that the other ring drains a write during each recovery in 2 of 5
+       recoveries per direction. Every recovery restarted within 48 cycles and the other
+       context was not disturbed. Not analysed further.
+   * - ``drain_device_pending``, ``reset_first_cycle``
+     - Not finished when this table was written.
 
 ``make pnr`` has not been run for this table.

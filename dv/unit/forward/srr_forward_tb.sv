@@ -85,6 +85,7 @@ module srr_forward_tb
   // Forwarding ports
   logic                                lookup_valid;
   srr_load_lookup_t                    lookup;
+  srr_load_lookup_t                    lookup_presented;
   logic              [      Depth-1:0] lookup_match;
   logic                                lookup_ready;
   srr_tag_t          [      Depth-1:0] tags;
@@ -175,7 +176,7 @@ module srr_forward_tb
       .rst_ni                           (rst_n),
       .cfg_i                            (cfg),
       .journal_forward_lookup_valid_i   (lookup_valid),
-      .journal_forward_lookup_i         (lookup),
+      .journal_forward_lookup_i         (lookup_presented),
       .journal_forward_lookup_match_i   (lookup_match),
       .forward_journal_lookup_ready_o   (lookup_ready),
       .journal_tags_i                   (tags),
@@ -317,7 +318,30 @@ module srr_forward_tb
     end
   end
 
-  assign rings = '0;
+  // Select the open entry of the lookup from its match and the live tags, as the journal's match
+  // stage does
+  always_comb begin
+    lookup_presented = lookup;
+    lookup_presented.open_slot = '0;
+    lookup_presented.open_mask = '0;
+    for (int slot = 0; slot < int'(Depth); slot++) begin
+      if (lookup_match[slot] && tags[slot].written && !tags[slot].validated) begin
+        lookup_presented.open_slot |= SlotWidth'(slot);
+        lookup_presented.open_mask |= tags[slot].mask;
+      end
+    end
+  end
+
+  // Drive the ring pointers from the model
+  always_comb begin
+    for (int ctx = 0; ctx < int'(NumContexts); ctx++) begin
+      rings[ctx].head = SlotWidth'(head[ctx] % longint'(ring_size()));
+      rings[ctx].start = SlotWidth'(start[ctx] % longint'(ring_size()));
+      rings[ctx].tail = SlotWidth'(tail[ctx] % longint'(ring_size()));
+      rings[ctx].count = OccupancyWidth'(tail[ctx] - head[ctx]);
+      rings[ctx].validated_count = OccupancyWidth'(start[ctx] - head[ctx]);
+    end
+  end
 
   // Clear the model
   task automatic clear_model();

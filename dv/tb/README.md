@@ -23,6 +23,7 @@ is reset by the same reset as the block, because the AXI peers of the block are 
 | `srr_tb_top.u_sites` | `srr_upset_sites` | Upset injection into the journal SRAM words, the journal tag flops and the checkpoint slots |
 | `srr_tb_top.u_campaign` | `srr_campaign` | Upset campaign test and its outcome classes |
 | `srr_tb_top.u_recovery` | `srr_recovery_monitor` | Recovery time from error flag to restart, reported after each test |
+| `srr_tb_top.u_directed` | `srr_directed_tests` | Directed recovery, device and reset tests; `has_test(name)` selects it before `u_tests` |
 
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
