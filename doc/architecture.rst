@@ -548,10 +548,11 @@ logic to the decision path. In that cycle the drain issues no AW and sends no W 
 held in its register, and the memory port takes no AW from the drain. No AWVALID therefore rises
 after the error flag. An AW that the port has already taken into its register slice is still
 presented, and so are its beats. While memory holds AWREADY low, such an AW can follow the one
-on the port back to back, with AWVALID staying high. If the report turns out to be a rollback, the drain resumes in
-the next cycle, having lost that one cycle. An escalation on a trap or SYSTEM record retired
-during the abort has no report of its own in that cycle, so the drain stops one cycle after the
-decision. The drain also stops by itself in the cycle in which it decodes a double error.
+on the port back to back, with AWVALID staying high. If the report turns out to be a rollback,
+the drain resumes in the next cycle, having lost that one cycle. An escalation on a trap or
+SYSTEM record retired during the abort has no report of its own in that cycle, so the drain
+stops one cycle after the decision. The drain also stops by itself in the cycle in which it
+decodes a double error.
 
 Device accesses
 ~~~~~~~~~~~~~~~
