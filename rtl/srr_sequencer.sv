@@ -443,7 +443,9 @@ module srr_sequencer
       events_d.commit[ctx] = context_commit[ctx].valid;
       events_d.vp[ctx] = vp[ctx];
       events_d.vp_cause[ctx] = vp_cause[ctx];
-      events_d.rollback[ctx] = rollback_start[ctx];
+      // An abort taken while the context still restores restarts that restore, so it is not
+      // counted as a new rollback
+      events_d.rollback[ctx] = rollback_start[ctx] && seq_apb_ctx_state_o[ctx] != CTX_RESTORING;
       events_d.rollback_cause[ctx] = error_rollback_cause[ctx];
     end
     events_d.corrected = |error_corrected;

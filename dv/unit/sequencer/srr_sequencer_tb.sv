@@ -816,7 +816,7 @@ module srr_sequencer_tb;
     check(last_done_cycle[0] - last_error_cycle[0] <= RecoveryBound, $sformatf(
           "recovery from the second error %0d cycles", last_done_cycle[0] - last_error_cycle[0]));
     read_register(RegRbParity, data);
-    check(data == 2, $sformatf("two parity rollbacks counted, read %0d", data));
+    check(data == 1, $sformatf("the restarted restore is no new rollback, read %0d", data));
   endtask
 
   // Retry limit and escalation
