@@ -536,8 +536,9 @@ An error report that would roll back and reaches the sequencer before the restar
 context's first core starts the stream again with no new abort. A restart that the checkpoint has
 already registered is then withheld by the new restore pulse, so a report in the cycle of the last
 beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
-after it, starts a new abort, and the abort withholds core 1's pending restart. No core therefore
-restarts with abort or halt high. The drain keeps running through the whole sequence, apart from
+after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
+context is still restoring, that abort restarts the restore and is not counted as a new
+rollback. No core therefore restarts with abort or halt high. The drain keeps running through the whole sequence, apart from
 the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
