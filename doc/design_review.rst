@@ -323,8 +323,8 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
        ``retry_limit``, ``lockstep_load_address``
      - Pass. 22 to 25 cycles from the latest error flag to the last restart.
    * - ``containment``
-     - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep. Run again
-       after the merge, with the same result, as was ``device_order``.
+     - Passes in both modes since the drain and the memory port's AW intake stop in the cycle
+       of the error flag (split flag in cycle 3274, no AW after it).
    * - ``restore_restart``
      - Fails at an error flagged on the last beat, where the assertion ``restore_when_halt``
        then stops the run, so its later cases did not run. Passes at 2 and 9 cycles after
