@@ -326,9 +326,10 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
      - Passes in both modes since the drain and the memory port's AW intake stop in the cycle
        of the error flag (split flag in cycle 3274, no AW after it).
    * - ``restore_restart``
-     - Fails at an error flagged on the last beat, where the assertion ``restore_when_halt``
-       then stops the run, so its later cases did not run. Passes at 2 and 9 cycles after
-       beat 0.
+     - The lockstep cases on core 1 at 2, 9, 15 (last beat) and 16 cycles after beat 0 pass,
+       with 22, 22, 22 and 24 cycles from the latest flag to the last restart. The bench
+       watchdog (2,000,000 cycles) then expires in the fifth case, so the cases on core 0 and in
+       split mode have not run to completion.
    * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
        ``device_after_response``, ``device_after_commit``, ``device_forced_vp``,
        ``device_second_store``
