@@ -532,14 +532,28 @@ The trap window counts the trap and SYSTEM retirements that the commit interface
 of squash and stagger. A SYSTEM instruction that retires while the abort takes effect, or that
 is still in the stagger line, therefore turns the rollback into an escalation.
 
-An error report that would roll back and reaches the sequencer within 13 cycles of the restore
-pulse starts the stream again with no new abort. A later one starts a new abort. The drain keeps
-running through the whole sequence.
+An error report that would roll back and reaches the sequencer before the restart of the
+context's first core starts the stream again with no new abort. A restart that the checkpoint has
+already registered is then withheld by the new restore pulse, so a report in the cycle of the last
+beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
+after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
+context is still restoring, that abort restarts the restore and is not counted as a new
+rollback. No core therefore restarts with abort or halt high. The drain keeps running through the whole sequence, apart from
+the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
-cores are aborted and halted, the drain issues no further AW and ``reset_request_o`` rises. The
-drain also stops by itself in the cycle in which it decodes a double error.
+cores are aborted and halted and ``reset_request_o`` rises. The drain is stopped earlier, at D+1,
+from the OR of the registered reports, before the escalation is decided, so the stop adds no
+logic to the decision path. In that cycle the drain issues no AW and sends no W beat of the AW
+held in its register, and the memory port takes no AW from the drain. No AWVALID therefore rises
+after the error flag. An AW that the port has already taken into its register slice is still
+presented, and so are its beats. While memory holds AWREADY low, such an AW can follow the one
+on the port back to back, with AWVALID staying high. If the report turns out to be a rollback,
+the drain resumes in the next cycle, having lost that one cycle. An escalation on a trap or
+SYSTEM record retired during the abort has no report of its own in that cycle, so the drain
+stops one cycle after the decision. The drain also stops by itself in the cycle in which it
+decodes a double error.
 
 Device accesses
 ~~~~~~~~~~~~~~~
@@ -654,7 +668,9 @@ Budgets
      - 48 cycles
      - D+25 in lockstep and D+23 in split mode by the sequence above, 27 cycles from core 0's
        parity pin in lockstep. The top-level runs measured at most 23 cycles from abort to the
-       last restart, and 32 with a second error during the restore (``restore_error``).
+       last restart, and 32 with a second error during the restore (``restore_error``). With
+       a second error flagged in the cycle of the last restore beat, ``make unit-sequencer``
+       measures 22 cycles from that flag to core 1's restart in lockstep and 20 in split mode.
    * - Commit-rate loss
      - Under 2% at interval 256
      - ``make perf`` measured 0.74% in lockstep and 3.08% in split mode, where most VPs come from
@@ -708,7 +724,7 @@ Where the rules sit
    * - Lane priority, wait on older validated entries, memory read after the lookup, slot hold
      - ``srr_forward_select.sv``, ``srr_forward.sv``, ``srr_forward_memory.sv``
    * - In-order drain, bursts, 8 outstanding, device writes alone, SLVERR, containment
-     - ``srr_drain.sv``, ``srr_drain_lane.sv``
+     - ``srr_drain.sv``, ``srr_drain_lane.sv``, ``srr_mem_port.sv``
    * - Two-slot checkpoint, VP flip, scrubber, restore stream, file copy
      - ``srr_checkpoint_file.sv``, ``srr_checkpoint_stream.sv``, ``srr_checkpoint.sv``
    * - VP triggers and conditions, deferral hold, trap window, retry limit, rollback,

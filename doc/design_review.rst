@@ -177,9 +177,9 @@ Findings
        count).
        ``vp_error`` passes: a parity error flagged in the cycle of a VP seen in a reference run
        of the same seed takes no VP and one discard, and the cores restart at the previous VP's
-       PC. ``restore_restart`` fails at the last beat (15 cycles after beat 0): both cores are
-       restarted with abort still high and the beats do not start again. The earlier offsets
-       pass. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
+       PC. ``restore_restart`` passes at the last beat (15 cycles after beat 0) since the
+       beats start again there and the checkpoint withholds the registered restart; its cases
+       on core 0 and in split mode stop at the bench watchdog. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
        mode, from the latest flag to the last restart.
    * - R12
      - Counting all features of the plan gives about 16,500 flops, and sg13g2 has no enable
@@ -323,12 +323,13 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
        ``retry_limit``, ``lockstep_load_address``
      - Pass. 22 to 25 cycles from the latest error flag to the last restart.
    * - ``containment``
-     - Fails in split mode (AWVALID 2 cycles after the flag), passes in lockstep. Run again
-       after the merge, with the same result, as was ``device_order``.
+     - Passes in both modes since the drain and the memory port's AW intake stop in the cycle
+       of the error flag (split flag in cycle 3274, no AW after it).
    * - ``restore_restart``
-     - Fails at an error flagged on the last beat, where the assertion ``restore_when_halt``
-       then stops the run, so its later cases did not run. Passes at 2 and 9 cycles after
-       beat 0.
+     - The lockstep cases on core 1 at 2, 9, 15 (last beat) and 16 cycles after beat 0 pass,
+       with 22, 22, 22 and 24 cycles from the latest flag to the last restart. The bench
+       watchdog (2,000,000 cycles) then expires in the fifth case, so the cases on core 0 and in
+       split mode have not run to completion.
    * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
        ``device_after_response``, ``device_after_commit``, ``device_forced_vp``,
        ``device_second_store``

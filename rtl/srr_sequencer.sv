@@ -77,6 +77,7 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 context_device_load;
   logic             [  NumContexts-1:0]                 context_device_store;
   logic             [  NumContexts-1:0]                 context_decode_busy;
+  logic             [  NumContexts-1:0]                 context_restart;
   logic             [  NumContexts-1:0]                 context_system_aligned;
   logic             [  NumContexts-1:0]                 context_system_pending;
   srr_error_t       [  NumContexts-1:0][NumReports-1:0] context_reports;
@@ -161,6 +162,7 @@ module srr_sequencer
         end
       end
       context_decode_busy[ctx] = journal_seq_decode_busy_i[ctx] || forward_seq_decode_busy_i[ctx];
+      context_restart[ctx] = core_restart_i[ctx];
     end
   end
 
@@ -251,6 +253,7 @@ module srr_sequencer
         .drain_idle_i             (drain_seq_idle_i[ctx]),
         .cores_halted_i           (context_cores_halted[ctx]),
         .restore_done_i           (checkpoint_seq_restore_done_i[ctx]),
+        .restart_i                (context_restart[ctx]),
         .error_i                  (error_any[ctx]),
         .rollback_error_i         (error_rollback[ctx]),
         .escalate_i               (escalate_now),
@@ -372,7 +375,9 @@ module srr_sequencer
   assign seq_port_device_go_o = device_go_q;
   assign seq_port_squash_o = port_squash_q;
   assign seq_forward_squash_o = forward_squash_q;
-  assign seq_drain_stop_o = escalated_q;
+  // Stop the drain in the cycle of every error flag, before the escalation is decided, so that
+  // no AW reaches memory after the flag. A rollback costs the drain one cycle.
+  assign seq_drain_stop_o = escalated_q || |error_any;
   assign seq_reset_request_o = escalated_q;
   assign seq_apb_escalated_o = escalated_q;
   assign seq_apb_drained_o = drained_q;
@@ -438,7 +443,9 @@ module srr_sequencer
       events_d.commit[ctx] = context_commit[ctx].valid;
       events_d.vp[ctx] = vp[ctx];
       events_d.vp_cause[ctx] = vp_cause[ctx];
-      events_d.rollback[ctx] = rollback_start[ctx];
+      // An abort taken while the context still restores restarts that restore, so it is not
+      // counted as a new rollback
+      events_d.rollback[ctx] = rollback_start[ctx] && seq_apb_ctx_state_o[ctx] != CTX_RESTORING;
       events_d.rollback_cause[ctx] = error_rollback_cause[ctx];
     end
     events_d.corrected = |error_corrected;

@@ -394,6 +394,7 @@ module srr_top
       .mem_drain_b_valid_o   (mem_drain_b_valid),
       .mem_drain_b_o         (mem_drain_b),
       .drain_mem_b_ready_i   (drain_mem_b_ready),
+      .seq_mem_stop_i        (seq_drain_stop),
       .mem_axi_req_o         (mem_axi_req_o),
       .mem_axi_rsp_i         (mem_axi_rsp_i)
   );
@@ -408,6 +409,7 @@ module srr_top
       .seq_checkpoint_discard_i     (seq_checkpoint_discard),
       .seq_checkpoint_restore_i     (seq_checkpoint_restore),
       .seq_checkpoint_boot_i        (seq_checkpoint_boot),
+      .seq_checkpoint_abort_i       (seq_core_abort),
       .checkpoint_core_beat_o       (checkpoint_core_beat),
       .checkpoint_seq_restore_done_o(checkpoint_seq_restore_done),
       .checkpoint_seq_error_o       (checkpoint_seq_error),
