@@ -806,6 +806,26 @@ module srr_drain_tb;
     end_test("mode_switch");
   endtask
 
+  // Switch lockstep to split and back with the rings restarted at position zero, after runs
+  // that leave the lane pointers part way round the ring and the beat buffer
+  task automatic test_mode_restart();
+    begin_test("mode_restart", MODE_LOCKSTEP, 80, 80, 20, 8);
+    for (int phase = 0; phase < 4; phase++) begin
+      @(negedge clk);
+      cfg.mode = (phase % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      if (phase != 0) begin
+        u_journal.restart();
+      end
+      $display("[%0d] drain_tb: phase %0d in %s from position zero", cycle, phase, cfg.mode.name());
+      fork
+        produce(0, 37 + 2 * phase, 6, 5, 11, 0, -1);
+        if (cfg.mode == MODE_SPLIT) produce(1, 29 + phase, 6, 5, 9, 0, -1);
+      join
+      wait_drained();
+    end
+    end_test("mode_restart");
+  endtask
+
   // Hold frees at random while both rings drain; nothing may be freed early or lost
   task automatic test_free_hold(srr_mode_e mode);
     string name;
@@ -895,6 +915,7 @@ module srr_drain_tb;
     test_full_bursts(MODE_SPLIT);
     test_containment();
     test_mode_switch();
+    test_mode_restart();
     test_free_hold(MODE_LOCKSTEP);
     test_free_hold(MODE_SPLIT);
     test_reset_traffic();

@@ -111,6 +111,20 @@ module srr_drain_tb_journal
     start[ring] = tail[ring];
   endtask
 
+  // Restart every ring at position zero, as the journal does at a mode change. The drain
+  // handshake makes the change only with the rings empty.
+  task automatic restart();
+    for (int ring = 0; ring < NumContexts; ring++) begin
+      if (tail[ring] != head[ring]) begin
+        $error("journal: mode change with %0d entries in ring %0d", tail[ring] - head[ring], ring);
+        errors++;
+      end
+      head[ring]  = 0;
+      start[ring] = 0;
+      tail[ring]  = 0;
+    end
+  endtask
+
   // Live tags and pointers
   always_comb begin
     for (int slot = 0; slot < JournalDepth; slot++) begin
