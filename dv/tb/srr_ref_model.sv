@@ -1259,6 +1259,25 @@ module srr_ref_model
         (entry.data & lane_mask(w.strb)) == (w.data & lane_mask(w.strb));
   endfunction
 
+  // Whether a ring's validated entries from its drain head cover every address of the burst
+  function automatic bit burst_fits(input int ctx, input int txn_index);
+    int head;
+    head = drain_head(ctx);
+    if (head < 0) begin
+      return 1'b0;
+    end
+    for (int beat = 0; beat <= int'(txn_q[txn_index].len); beat++) begin
+      if (head + beat >= journal[ctx].size()) begin
+        return 1'b0;
+      end
+      if (journal[ctx][head+beat].state != ENTRY_VALIDATED || journal[ctx][head+beat].word_addr !=
+          txn_q[txn_index].addr[AddrWidth-1:2] + WordAddrWidth'(beat)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // One write beat with its address: it must be the next validated entry of its ring
   function automatic void check_beat(input int txn_index, input srr_axi_w_t w);
     srr_word_addr_t word_addr;
@@ -1274,9 +1293,27 @@ module srr_ref_model
            ));
     end
 
-    // The first beat picks the ring, later beats stay in it
+    // The first beat picks the ring, later beats stay in it. Both contexts can hold the same
+    // words when the cores run one program, so a ring whose validated entries cover the whole
+    // burst is preferred over one whose head matches the first beat only.
     matched = 1'b0;
     ctx = txn_q[txn_index].ctx;
+    if (ctx < 0) begin
+      for (int candidate = 0; candidate < NumContexts; candidate++) begin
+        if (mode == MODE_LOCKSTEP && candidate != 0) begin
+          continue;
+        end
+        head = drain_head(candidate);
+        if (head >= 0 && journal[candidate][head].state == ENTRY_VALIDATED && beat_matches(
+                journal[candidate][head], word_addr, w
+            ) && burst_fits(
+                candidate, txn_index
+            )) begin
+          ctx = candidate;
+          break;
+        end
+      end
+    end
     for (int candidate = 0; candidate < NumContexts && !matched; candidate++) begin
       if (ctx >= 0 && candidate != ctx) begin
         continue;

@@ -190,6 +190,7 @@ as KNOWN without failing.
 | Containment after an uncorrectable error in validated data | not covered | No port can inject a journal ECC error and the specification names no injection point; `containment` escalates through RETRY_LIMIT 0 instead |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
+| Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
 
 ## Repository
 
