@@ -683,10 +683,10 @@ Budgets
      - 2 banks of 64 rows by 40 bits
    * - Flops
      - About 16,500
-     - 20,930 flops after ``make synth``
+     - 21,505 flops after ``make synth``
    * - Cells
      - About 55,000
-     - 117,125 after ``make synth``, with 272 clock gates and the two macros, far above the
+     - 130,899 after ``make synth``, with 272 clock gates and the two macros, far above the
        budget. The README breaks the figures down by unit. The layout runs at a journal depth of
        32, as planned for a design of this size.
 

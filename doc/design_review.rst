@@ -105,9 +105,9 @@ Findings
        journal drops the context's stores in its pipeline and in-flight table.
      - ``make unit-coreside`` (rollbacks under traffic) passes. ``random`` injects parity and
        commit upsets while programs run, and the reference model checks that no discarded store
-       reaches memory. Its split round passes (138 upsets, 138 rollbacks). Its lockstep round at
-       interval 16 ends in an escalation, which the reference model predicts and the test does
-       not expect, so the test fails on its watchdog. This is not analysed yet.
+       reaches memory. It passes, and an escalation that a commit-record flip causes (an
+       instruction turned into a SYSTEM opcode) is counted as an escalation and checked against
+       the error log.
        ``full_journal_error`` passes in both modes: core 0 held at AWREADY by a full journal
        with memory stalled, a parity error, the held store accepted and answered before the
        restart, and the restart within 48 cycles of the flag while memory stays stalled.
@@ -189,7 +189,7 @@ Findings
      - Wide word registers (tag fields, checkpoint slots, drain beat buffers) are written through
        ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs at
        a journal depth of 32 from the same config.
-     - ``make synth``: 117,125 cells, 20,930 flops, 272 clock gates and the two macros, with a
+     - ``make synth``: 130,899 cells, 21,505 flops, 272 clock gates and the two macros, with a
        table per unit. The cell count is far above the plan's figure, mostly per-entry compare
        and parity logic of the tag array, and stands in the README's known issues.
        ``make pnr`` has not been run.
@@ -199,8 +199,11 @@ Findings
      - Medium
      - Runs carry about one injection per epoch, each classified by the reference model within a
        bound, and the full campaign is a separate make target with a fixed-seed part in CI.
-     - Not covered yet: the campaign target does not exist. ``random`` injects upsets while
-       programs run and checks one rollback per upset.
+     - ``make campaign`` injects into live journal words, tag flops, checkpoint slots and core
+       registers and commit outputs, about one injection per epoch, and classes each one within
+       a bound. Only 5 of its 16 shards (300 injections) were run, on the design before tag
+       repair was merged, and gave 89.3% against the 99.9% target (README, known issues).
+       ``campaign_ci`` is its fixed-seed part in CI and is a listed known failure.
    * - R14
      - The open entry and the newest validated entry of a load share a bank half the time in
        lockstep and always in split mode, which the stage count left out.
@@ -246,9 +249,10 @@ Findings
      - Back-to-back device loads collide in the single replay entry.
      - High
      - Specification: the entry is marked consumed when it answers, and a new device load waits
-       for the VP that releases it. Not built yet, since the replay entry is not built (R8).
-     - Not covered yet. A top-level test with two device loads in one epoch and a rollback will
-       cover it.
+       for the VP that releases it. Built (``srr_device_replay.sv``): the second load asks for
+       its VP only once the first load's commit has been seen.
+     - ``device_pairs`` passes: two device loads back to back with parity upsets.
+       ``make unit-replay`` covers a consumed entry and back-to-back loads.
    * - S5
      - A store that commits before its AXI acceptance can be lost. A VP between the two puts the
        commit in the closing epoch and the store in the next one, and a rollback of the next
@@ -281,8 +285,9 @@ The results in the table come from these runs.
        describes under Protocol models, it passes through 589,868 states in 244 seconds on a
        shared 8-core machine. The counterexample is the top-level run ``vp_load``.
    * - ``make unit-drain``
-     - Pass, 30 tests, two of them with the journal holding frees at random. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988 beats per
-       cycle in lockstep, 0.995 in split mode.
+     - Pass, 34 tests, two of them with the journal holding frees at random and one switching
+       modes after partial runs. Sequential bursts at 20-cycle latency and 8 outstanding: 0.988
+       beats per cycle in lockstep, 0.995 in split mode.
    * - ``make unit-forward``
      - Pass. Shortest lookup to answer: 2 cycles for in-flight bytes only, 5 for one read or two
        reads in different banks, 6 for two reads in one bank, 4 for memory answering in 2.
@@ -294,24 +299,40 @@ The results in the table come from these runs.
    * - ``make unit-checkpoint``, ``make unit-sequencer``, ``make unit-coreside``,
        ``make unit-hsiao``, ``make unit-replay``
      - Pass
+   * - ``make unit-regmap``
+     - Pass. Every offset of the register block answers without PSLVERR exactly when the C
+       header names it.
    * - ``make top-test``
-     - 17 of 21 runs passed before the device work. With it, 18 of 21 passed (``device_once``
-       and ``system_escalation`` among them), while ``registers``, ``reset_traffic`` and
-       ``random`` failed as then listed. The added ``device_pairs`` run and ``device_once`` pass
-       on the final device RTL. The reference model measured at most 23 cycles from abort to the
-       last restart. ``reset_traffic`` was fixed afterwards and passes when run alone
-       (``make dv-run TEST=reset_traffic``, seed 18). The merged RTL has not been run through
-       the whole list.
+     - 38 of 44 runs pass. The other six are the listed known failures of
+       ``dv/tb/known_failures.list`` at the time of the run: ``campaign_ci``,
+       ``restore_restart``, ``device_second_store``, ``drain_device_pending``,
+       ``split_rollback_drain``, and ``drain_switch_error``, which passes since the reference
+       model was fixed (below). The worst recovery over these runs is 24 cycles from the error
+       flag to the last restart (``make recovery``).
+   * - ``make formal``
+     - The four SymbiYosys proofs pass (abc pdr, unbounded): order and no loss or duplication in
+       the core-port FIFO, the pending-store queue and the memory-port skid buffer, and the claim
+       accounting of a journal ring of 8 entries. Their concurrent SVA forms pass 200,000 cycles
+       of random stimulus in Verilator.
+   * - ``make coverage``
+     - 97.6% of the RTL lines (2,517 of 2,578) and 96.3% of its branches (1,812 of 1,882),
+       merged from the top-level runs. Every cover point of the test plan is hit: an error in
+       the cycle of a VP 20 times, an error during a restore 7 times, a full journal while
+       memory stalls 9,494 cycles, a load with bytes from both epochs 193 times and SLVERR
+       during the drain 9 times. The known failures that stop on an assertion write no data.
+   * - ``make mutants``
+     - All 30 rows are killed by their unit tests; none is waived and none needed an
+       equivalence proof.
    * - ``make perf``
-     - Lockstep loss 0.74%, within the 2% target. Split mode loss 3.08% on each core, which
-       fails the target. Split mode took 3,909 watermark VPs and 2 interval VPs, with no
-       journal-full stall and a peak occupancy of 118.
+     - Loss 0.00% in lockstep and on both cores in split mode, with no stall cycle of any
+       cause, after the epoch close was changed (README). Before that change split mode lost
+       3.08%, nearly all of it in the deferral hold.
    * - ``make synth``
-     - 127,355 cells, 21,397 flops, 256 clock gates and 2 RAM macros at full size. Worst setup
-       slack +1.95 ns at the slow corner before placement.
+     - 130,899 cells, 21,505 flops, 272 clock gates and 2 RAM macros at full size. Worst setup
+       slack +1.13 ns at the slow corner before placement.
 
-The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with the lines of
-``dv/tb/tests.list``, on the RTL before the tag repair and the halted-port squash were merged.
+The top-level runs in the table are those of ``make top-test`` in ``.ci/run`` on the design as
+it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` are these.
 
 .. list-table:: Directed runs
    :header-rows: 1
@@ -320,28 +341,30 @@ The directed runs of ``dv/tb/srr_directed_tests.sv`` were made one by one with t
    * - Run
      - Result
    * - ``vp_error``, ``vp_register_write``, ``full_journal_error``, ``csr_window``,
-       ``retry_limit``, ``lockstep_load_address``
-     - Pass. 22 to 25 cycles from the latest error flag to the last restart.
-   * - ``containment``
-     - Passes in both modes since the drain and the memory port's AW intake stop in the cycle
-       of the error flag (split flag in cycle 3274, no AW after it).
+       ``retry_limit``, ``lockstep_load_address``, ``containment``, ``reset_first_cycle``
+     - Pass. At most 25 cycles from the latest error flag to the last restart.
+   * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
+       ``device_after_response``, ``device_after_commit``, ``device_forced_vp``
+     - Pass. Every side effect of the peripheral happens once, and the device writes stay in
+       order with the memory writes around them.
    * - ``restore_restart``
      - The lockstep cases on core 1 at 2, 9, 15 (last beat) and 16 cycles after beat 0 pass,
        with 22, 22, 22 and 24 cycles from the latest flag to the last restart. The bench
        watchdog (2,000,000 cycles) then expires in the fifth case, so the cases on core 0 and in
-       split mode have not run to completion.
-   * - ``device_order``, ``device_before_issue``, ``device_read_outstanding``,
-       ``device_after_response``, ``device_after_commit``, ``device_forced_vp``,
-       ``device_second_store``
-     - Fail (see R3, R4 and R8).
+       split mode have not run to completion. Listed as a known failure.
+   * - ``device_second_store``
+     - Hangs until the bench watchdog. Listed as a known failure, not yet analysed.
+   * - ``drain_device_pending``
+     - Core 1 receives a B response with no write accepted, then the run hangs until the
+       watchdog. Listed as a known failure, not yet analysed.
    * - ``drain_switch_error``
-     - Pass. Lockstep to split and back under traffic with a parity error in two handshakes,
-       24 cycles worst.
+     - Pass. Lockstep to split and back under traffic with a parity error in two handshakes.
+       It failed for a while on a reference-model fault: memory writes carry one AXI ID, and
+       the model gave a burst of ring 1 to ring 0 when both rings held the same words. The model
+       now prefers a ring whose validated entries cover the whole burst.
    * - ``split_rollback_drain``
      - Fails its check that the other ring drains a write during each recovery in 2 of 5
        recoveries per direction. Every recovery restarted within 48 cycles and the other
-       context was not disturbed. Not analysed further.
-   * - ``drain_device_pending``, ``reset_first_cycle``
-     - Not finished when this table was written.
+       context was not disturbed. Listed as a known failure; the check may be wrong.
 
 ``make pnr`` has not been run for this table.

@@ -34,11 +34,13 @@ point.
 - Register checkpoint with a coalesced log, a one-cycle merge at each validation point, a scrubber
   and a restore streamer that sends two registers per cycle.
 - Recovery sequencer with the validation-point triggers (interval 16 to 1,024, watermark, device
-  load and device store, trap or SYSTEM instruction, drain request, software force) and the
-  8-cycle deferral hold.
+  load and device store, trap or SYSTEM instruction, drain request, software force), the 8-cycle
+  deferral hold, rollback, restart of a restore, retry limit and escalation.
 - Device regions: stores held behind an open device store until its VP, and a replay entry per
   core port that answers a re-executed device load after a rollback, so every device access
   happens once.
+- Checker self-test: the injection registers drive every Hsiao decoder and the commit comparator
+  through the decoders' own input registers, and the results are captured for software.
 - APB4 register block with a C header (`sw/srr_regs.h`).
 
 The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
@@ -46,12 +48,12 @@ review of the plan `doc/design_review.rst`.
 
 ## Running it
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Verible, and from Debian
-`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch`, `rumur` and `ccache`. `.ci/run`
-installs the Debian packages and runs the test command:
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, and from
+Debian `gcc-riscv64-unknown-elf`, `qemu-system-misc`, `gdb-multiarch`, `rumur` and `ccache`.
+`.ci/run` installs the Debian packages and runs the test command:
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal coverage
 ```
 
 The Makefile runs independent targets in parallel, `JOBS` at a time (the number of cores unless
@@ -64,22 +66,23 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, and on the full-size build with the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
+| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
+| `make formal` | SymbiYosys proofs (`dv/formal`, engine abc pdr, unbounded) of order and no loss or duplication in the core-port FIFO and the pending-store queue (depth 4) and the memory-port skid buffer, and of the claim accounting of a journal ring of 8 entries; the same properties as concurrent SVA in Verilator on random stimulus |
+| `make coverage` | Line and branch coverage of `rtl/*.sv` merged from the top-level runs, and the test plan's cover points (`dv/coverage/srr_cover_points.sv`); fails under 90% or on a cover point never hit. No line is excluded |
 | `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
 | `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
-| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
-| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI, about 6 minutes) |
-| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts in total and per unit and slow-corner setup timing (outside CI) |
+| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI) |
+| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
 
-`.ci/run` passed on a clean build folder with an empty `HOME` and `JOBS=8`: lint and elaboration
-clean, the seven unit testbenches passing, 18 of the 22 top-level runs passing and the other four
-reported as the known failures listed at that time, and all 30 mutant rows killed. It took 57
-minutes 29 seconds of wall time (`time .ci/run`), against the ten-minute aim of the requirements.
-The machine was shared with other builds, at a load average between 16 and 42 on its 8 cores
-during the run, and the run itself used 65 minutes of CPU time. The time has not been measured on
-an idle machine. That run predates the latest merge, which takes the `registers` and
-`reset_traffic` runs off the known-failure list.
+`.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and elaboration clean,
+the nine unit testbenches passing, 38 of the 44 top-level runs passing while the other six were
+the known failures listed at that time, the four proofs passing, the coverage above its targets,
+and all 30 mutant rows killed. It took 38 minutes 20 seconds of wall time (`time .ci/run`), with
+166 minutes of CPU time, on a machine shared with a synthesis run and other builds at a load
+average of 11 to 19. The requirements aim at half an hour once coverage, formal and mutants are
+in CI. The time has not been measured on an idle machine.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -98,40 +101,39 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart | 48 cycles | 25 cycles (sequencer unit bench) | yes, at unit level | `make unit-sequencer` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 54 rollbacks in the five campaign shards below (test campaign, seed 1, flag at cycle 8043 from the commit compare, restart at 8067); the other top-level runs were not re-run | yes, for the runs measured | `make recovery` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 552 rollbacks in 18 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 244859 from the commit compare, restart at 244883) | yes | `make recovery` after `make top-test` |
+| Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 89.3% of 300 (5 of the 16 shards, seeds 1 to 5, 60 each): 114 corrected, 44 rolled back, 115 escalated, 27 masked, 5 missed | no | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.62% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
-| Cells, full size | about 55,000 (plan) | 126,295 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 21,222 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +1.98 ns | yes | `make synth` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.63% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
+| RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
+| Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
+| Cells, full size | about 55,000 (plan) | 130,899 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 21,505 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +1.13 ns | yes | `make synth` |
 
 ### Synthesis by unit
 
 `make synth` keeps the module hierarchy (`SYNTH_HIERARCHICAL`) and `syn/synth_report.sh` adds
 the local counts of every kept module to its unit by instance path. It fails if the units do not
-sum to the design's totals. Clock gates count as cells. The columns below are two `make synth`
-runs at full size, before and after the area changes listed after the table, and each run also
-gave the slack in the table above (+1.949 ns before, +1.979 ns after). Both runs were taken
-before the self-test multiplexers at the decoders were merged. A third `make synth` run of the
-merged design gave 126,295 cells, 21,222 flops and +1.983 ns, with the drain engine at 16,878
-cells, the APB registers at 11,203 and the journal pipeline at 14,296, and the measured results
-above give its figures.
+sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
+gives three `make synth` runs at full size: before and after the area changes listed below the
+table (+1.949 ns and +1.979 ns of slack), and the design as it stands, which adds the self-test
+multiplexers, tag repair, the device replay entry and the drain stop to the second run.
 
-| Unit | Cells before | Flops before | Cells after | Flops after | Clock gates after |
-|---|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16 |
-| Memory port | 1,101 | 407 | 1,101 | 407 | 0 |
-| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 0 |
-| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 0 |
-| Top and reset synchronizer | 3 | 2 | 3 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 272 |
+| Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
+|---|---:|---:|---:|---:|---:|---:|---:|
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 32,288 | 5,120 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,638 | 1,519 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,097 | 800 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 15,121 | 2,132 | 16 |
+| Memory port | 1,101 | 407 | 1,101 | 407 | 1,103 | 407 | 0 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,281 | 2,011 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,232 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,557 | 5,723 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,284 | 275 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,055 | 1,549 | 0 |
+| Top and reset synchronizer | 3 | 2 | 3 | 2 | 243 | 2 | 0 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 130,899 | 21,505 | 272 |
 
 These changes removed logic that carried no function. No feature or check was dropped.
 
@@ -174,12 +176,17 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
+| `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
+| `restore_restart` | failing test | The four lockstep cases on core 1 pass (22 to 24 cycles to the last restart), then the bench watchdog of 2,000,000 cycles expires in the fifth case, because every case runs `sort` to its end; the last three cases have not run to completion |
+| `device_second_store` | failing test | The run hangs until the bench watchdog: two device stores to one word in one epoch, with a rollback while the second is held at the port, never complete. Not yet analysed |
+| `drain_device_pending` | failing test | Core 1 receives a B response with no write accepted (lockstep, drain request with a device load pending), then the run hangs until the watchdog. Not yet analysed |
+| `split_rollback_drain` | failing test | The bench's check that the other ring drains a write during each recovery fails in 2 of 5 recoveries per direction. The bench does not check that the ring then held validated entries, so it may be a bench fault |
+| Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
+| Tag repair at the top level | not covered | The repair is covered by `make unit-journal` and `make unit-drain` (repair with a waiting load, a repair racing the drain's free and the reallocation of its entry, an uncorrectable repair decode). No top-level test places a tag upset on a validated entry apart from the campaign, which was not re-run on this design |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake now stop in the cycle of every error flag, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). These changes have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
-| Cells 126,295 and flops 21,222 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
-| `random` | failing test | A commit-record flip can turn an instruction into a SYSTEM opcode. The block then escalates as specified, and the test still counts every escalation as a failure |
 | Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
 | Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
 | Escalation on a trap or SYSTEM record retired during an abort | weakness found by reasoning | This escalation has no error report in its own cycle, and the drain keeps running through the abort, so the drain stops one cycle after the decision. AWs presented between the rollback's error flag and that cycle are not held back. No test covers this case |
@@ -187,10 +194,9 @@ as KNOWN without failing.
 | Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
-| CI wall time 57 minutes against the ten-minute aim (`time .ci/run`) | missed target | Measured on the shared machine under a load average of 16 to 42; the run used 65 minutes of CPU time, and no idle-machine figure exists yet |
-| Formal in CI | not built | `make formal` is not part of the CI command |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | Containment after an uncorrectable error in validated data | not covered | No port can inject a journal ECC error and the specification names no injection point; `containment` escalates through RETRY_LIMIT 0 instead |
+| CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured once on a shared machine at a load average of 11 to 19. The six known-failure runs take up to 7 minutes each, two of them until the bench watchdog, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
