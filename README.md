@@ -206,7 +206,7 @@ as KNOWN without failing.
 | Folder | Contents |
 |---|---|
 | `rtl/` | The RTL (`srr.f`), the bound assertion checkers (`sva/srr_sva.f`) and the lint waivers |
-| `dv/` | The top-level testbench (`tb/`), programs (`tests/cases/`) and unit testbenches (`unit/`) |
+| `dv/` | The top-level testbench (`tb/`), programs and the self-test pattern list (`tests/cases/`), unit testbenches (`unit/`), proofs (`formal/`), cover points (`coverage/`), the mutant table (`mutants/`) and the stuck-at flow of the checkers (`fault/`) |
 | `model/` | Murphi models of the validate, drain and rollback protocol and of the insert and lookup pipeline |
 | `doc/` | Specification, architecture and design review, in reStructuredText |
 | `syn/` | OpenROAD-flow configuration, constraints, and the timing and per-unit report scripts |
