@@ -47,6 +47,7 @@ module srr_axi_mem
   int unsigned write_latency = 20;
   int unsigned write_outstanding = 8;
   int unsigned ready_percent = 70;
+  bit aw_hold = 1'b0;
   logic [31:0] random_state = 32'h1234_5678;
 
   // Error ranges
@@ -324,7 +325,7 @@ module srr_axi_mem
       writes_outstanding <= outstanding;
       aw_ready_q <= chance(
           ready_percent
-      ) && (outstanding < write_outstanding) && (aw_queue.size() < QueueLimit);
+      ) && !aw_hold && (outstanding < write_outstanding) && (aw_queue.size() < QueueLimit);
       w_ready_q <= chance(ready_percent) && (w_queue.size() < QueueLimit);
       ar_ready_q <= chance(ready_percent) && (read_queue.size() < QueueLimit);
     end
@@ -456,6 +457,11 @@ module srr_axi_mem
 
   task automatic set_ready_percent(input int unsigned percent);
     ready_percent = percent;
+  endtask
+
+  // Hold AWREADY low from the next cycle on, while the other channels go on
+  task automatic set_aw_hold(input bit hold);
+    aw_hold = hold;
   endtask
 
   task automatic set_error_range(input logic [1:0] index, input logic [31:0] base,

@@ -18,6 +18,20 @@ module srr_directed_tests;
   localparam int unsigned DeviceSteps = 12;
   localparam logic [11:0] RollbackParity = 12'(RegCntRollback0 + 4 * 3);
   localparam logic [11:0] RollbackAxi = 12'(RegCntRollback0 + 4 * 2);
+  localparam logic [31:0] JournalSingleCause = 32'(ERR_JOURNAL_SINGLE);
+  localparam logic [31:0] JournalDoubleCause = 32'(ERR_JOURNAL_DOUBLE);
+  localparam logic [31:0] TagParityCause = 32'(ERR_TAG_PARITY);
+  localparam logic [6:0] SystemOpcode = 7'b1110011;
+
+  // Entry states of the reference model's journal, in the order of its enumeration
+  localparam int EntryOpen = 0;
+  localparam int EntryValidated = 1;
+  localparam int EntryIssued = 2;
+
+  // Journal SRAM word flips (data 39:8, check bits 7:0), and entries the drain may read ahead
+  localparam logic [JournalRamWidth-1:0] DataSingleFlip = JournalRamWidth'(40'h00_0010_0000);
+  localparam logic [JournalRamWidth-1:0] DataDoubleFlip = JournalRamWidth'(40'h00_0400_1000);
+  localparam int unsigned DrainLookahead = 12;
 
   typedef struct {
     longint unsigned cycle;
@@ -56,6 +70,16 @@ module srr_directed_tests;
   bit containment_armed;
   longint unsigned containment_flag;
   int unsigned late_aw;
+  string late_aw_message;
+  bit escalation_armed;
+  bit forbidden_armed;
+  bit forbidden_words[logic [31:0]];
+  int unsigned forbidden_writes;
+  longint unsigned aw_window_handshakes[NumCores];
+  bit load_watch_armed;
+  int load_watch_core;
+  logic [31:0] load_watch_address;
+  int unsigned load_watch_count;
   longint unsigned aw_handshakes;
   longint unsigned wlast_handshakes;
   longint unsigned b_handshakes;
@@ -102,21 +126,6 @@ module srr_directed_tests;
     clear_monitor();
   end
 
-  // Messages
-  task automatic note(input string message);
-    srr_tb_top.note(message);
-  endtask
-
-  task automatic check(input bit condition, input string message);
-    if (!condition) begin
-      srr_tb_top.error(message);
-    end
-  endtask
-
-  function automatic string mode_name(input srr_mode_e mode);
-    return (mode == MODE_SPLIT) ? "split" : "lockstep";
-  endfunction
-
   function automatic int context_of(input int core);
     return (srr_tb_top.mode == MODE_SPLIT) ? core : 0;
   endfunction
@@ -132,6 +141,10 @@ module srr_directed_tests;
 
   function automatic bit is_device_addr(input logic [31:0] addr);
     return (addr & ~(DeviceSize - 1)) == DeviceBase;
+  endfunction
+
+  function automatic int window_of(input logic [31:0] addr);
+    return (addr >= ProgramBase1 && addr < ProgramBase1 + ProgramWindowSize) ? 1 : 0;
   endfunction
 
   function automatic void clear_monitor();
@@ -159,6 +172,14 @@ module srr_directed_tests;
     device_r_cycle = 0;
     containment_flag = 0;
     late_aw = 0;
+    late_aw_message = "";
+    escalation_armed = 1'b0;
+    forbidden_armed = 1'b0;
+    forbidden_words.delete();
+    forbidden_writes = 0;
+    aw_window_handshakes = '{default: 0};
+    load_watch_armed = 1'b0;
+    load_watch_count = 0;
     aw_handshakes = 0;
     wlast_handshakes = 0;
     b_handshakes = 0;
@@ -179,25 +200,28 @@ module srr_directed_tests;
     ar_mismatch_armed = 1'b0;
     steps_buffer = '0;
     clear_monitor();
-    note(what);
+    srr_tb_top.u_tests.note(what);
   endtask
 
   // Every flag has been followed by a restart within the budget, or by an escalation
   task automatic end_case(input string what, input int unsigned expected_recoveries);
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
-      check(flag_queue[ctx].size() == 0 || srr_tb_top.reset_request, $sformatf(
-            "%s: context %0d has %0d error flags with no restart", what, ctx, flag_queue[ctx].size()
-            ));
+      srr_tb_top.u_tests.check(
+          flag_queue[ctx].size() == 0 || srr_tb_top.reset_request, $sformatf(
+          "%s: context %0d has %0d error flags with no restart", what, ctx, flag_queue[ctx].size()
+          ));
     end
-    check(recoveries >= expected_recoveries, $sformatf(
-          "%s: %0d recoveries measured, expected %0d", what, recoveries, expected_recoveries));
-    check(order_errors == 0, $sformatf("%s: %0d device ordering errors", what, order_errors));
-    note($sformatf(
-         "%s: %0d recoveries, worst %0d cycles from the latest error flag to the last restart",
-         what,
-         recoveries,
-         worst_recovery
-         ));
+    srr_tb_top.u_tests.check(
+        recoveries >= expected_recoveries, $sformatf(
+        "%s: %0d recoveries measured, expected %0d", what, recoveries, expected_recoveries));
+    srr_tb_top.u_tests.check(order_errors == 0, $sformatf(
+                             "%s: %0d device ordering errors", what, order_errors));
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: %0d recoveries, worst %0d cycles from the latest error flag to the last restart",
+                            what,
+                            recoveries,
+                            worst_recovery
+                            ));
   endtask
 
   // Add an error flag found by a test (an AXI mismatch, for example)
@@ -400,14 +424,48 @@ module srr_directed_tests;
               $sformatf("write to %08x presented before the B of a device write", mem_req.aw.addr));
         end
         if (containment_flag != 0 && now > containment_flag) begin
+          string message;
+          message = $sformatf(
+              "%s to %08x in cycle %0d, after the error flag in cycle %0d",
+              mem_aw_valid_q ? "a new AW back to back after a handshake" : "AWVALID rose",
+              mem_req.aw.addr,
+              now,
+              containment_flag
+          );
+          if (late_aw == 0) begin
+            late_aw_message = message;
+          end
           late_aw++;
-          srr_tb_top.error($sformatf(
-                           "AWVALID to %08x in cycle %0d, after the error flag in cycle %0d",
-                           mem_req.aw.addr,
-                           now,
-                           containment_flag
-                           ));
+          $display("[%0d] %s", now, message);
         end
+
+        // No beat of an entry at or behind an uncorrectable one may go out
+        if (forbidden_armed) begin
+          for (int beat = 0; beat <= int'(mem_req.aw.len); beat++) begin
+            logic [31:0] word;
+            word = {mem_req.aw.addr[31:2], 2'b00} + 32'(4 * beat);
+            if (forbidden_words.exists(word)) begin
+              forbidden_writes++;
+              srr_tb_top.error(
+                  $sformatf(
+                  "write to %08x presented in cycle %0d, at or behind the upset entry", word, now));
+            end
+          end
+        end
+      end
+      if (escalation_armed && containment_flag == 0 && srr_tb_top.reset_request) begin
+        containment_flag = now;
+      end
+      if (mem_req.aw_valid && mem_rsp.aw_ready) begin
+        aw_window_handshakes[window_of(mem_req.aw.addr)]++;
+      end
+
+      // Loads of a watched word on the port that serves its context
+      if (load_watch_armed && srr_tb_top.dut_core_axi_req[load_watch_core].ar_valid &&
+          srr_tb_top.dut_core_axi_rsp[load_watch_core].ar_ready &&
+          {srr_tb_top.dut_core_axi_req[load_watch_core].ar.addr[31:2], 2'b00} ==
+          load_watch_address) begin
+        load_watch_count++;
       end
       if (mem_req.ar_valid && mem_rsp.ar_ready && mem_req.ar.cache == AxiCacheDevice) begin
         device_ar_count++;
@@ -556,10 +614,6 @@ module srr_directed_tests;
     srr_tb_top.u_tests.raise_parity_now(core);
   endtask
 
-  task automatic read_register(input logic [11:0] addr, output logic [31:0] value);
-    srr_tb_top.reg_read(addr, value);
-  endtask
-
   task automatic clear_error_log();
     srr_tb_top.reg_write(RegErrInfo, ErrInfoValid);
   endtask
@@ -569,15 +623,17 @@ module srr_directed_tests;
     logic [31:0] info;
     logic [31:0] status;
     logic [31:0] irq_status;
-    read_register(RegErrInfo, info);
-    read_register(RegStatus, status);
-    read_register(RegIrqStatus, irq_status);
-    check(srr_tb_top.reset_request, $sformatf("%s: no reset request", what));
-    check(srr_tb_top.irq, $sformatf("%s: irq_o low after escalation", what));
-    check((status & StatusEscalated) != 0, $sformatf("%s: STATUS %08x", what, status));
-    check((irq_status & IrqEscalation) != 0, $sformatf("%s: IRQ_STATUS %08x", what, irq_status));
-    check(info[31] && info[3:0] == cause[3:0], $sformatf(
-          "%s: ERR_INFO %08x, expected cause %0d", what, info, cause));
+    srr_tb_top.u_tests.read_register(RegErrInfo, info);
+    srr_tb_top.u_tests.read_register(RegStatus, status);
+    srr_tb_top.u_tests.read_register(RegIrqStatus, irq_status);
+    srr_tb_top.u_tests.check(srr_tb_top.reset_request, $sformatf("%s: no reset request", what));
+    srr_tb_top.u_tests.check(srr_tb_top.irq, $sformatf("%s: irq_o low after escalation", what));
+    srr_tb_top.u_tests.check((status & StatusEscalated) != 0, $sformatf(
+                             "%s: STATUS %08x", what, status));
+    srr_tb_top.u_tests.check((irq_status & IrqEscalation) != 0, $sformatf(
+                             "%s: IRQ_STATUS %08x", what, irq_status));
+    srr_tb_top.u_tests.check(info[31] && info[3:0] == cause[3:0], $sformatf(
+                             "%s: ERR_INFO %08x, expected cause %0d", what, info, cause));
   endtask
 
   // Sum of the rollback counters
@@ -620,7 +676,7 @@ module srr_directed_tests;
       string what;
       what = $sformatf(
           "vp_error: %s mode, %s, parity on core%0d",
-          mode_name(
+          srr_tb_top.u_tests.mode_name(
               modes[variant]
           ),
           programs[variant],
@@ -638,7 +694,7 @@ module srr_directed_tests;
       track_bound  = 1;
       srr_tb_top.boot();
       run_to_vp(ctx, chosen, start, reached);
-      check(reached, {what, ": too few VPs in the reference run"});
+      srr_tb_top.u_tests.check(reached, {what, ": too few VPs in the reference run"});
       if (!reached) begin
         continue;
       end
@@ -661,43 +717,45 @@ module srr_directed_tests;
         @(negedge srr_tb_top.clk);
       end
       parity_now(cores[variant], flag_cycle);
-      check(
+      srr_tb_top.u_tests.check(
           flag_cycle == start + target, $sformatf(
           "%s: flag in cycle %0d, VP of the reference run in %0d", what, flag_cycle, start + target
           ));
       wait_restart(ctx, 400, restarted);
-      check(restarted, {what, ": no restart after the error"});
+      srr_tb_top.u_tests.check(restarted, {what, ": no restart after the error"});
 
       // Same VPs before the flag as in the reference run, none in the flag cycle
       for (int index = 0; index < int'(chosen) - 1; index++) begin
-        check(
+        srr_tb_top.u_tests.check(
             index < vp_cycles[ctx].size() && vp_cycles[ctx][index] - start ==
               reference[index] - (reference[chosen-1] - target),
             $sformatf("%s: VP %0d of the two runs differ, the case was not reached", what, index));
       end
       foreach (vp_cycles[ctx][index]) begin
-        check(vp_cycles[ctx][index] != flag_cycle, $sformatf(
-              "%s: VP taken in the cycle of the error flag %0d", what, flag_cycle));
+        srr_tb_top.u_tests.check(vp_cycles[ctx][index] != flag_cycle, $sformatf(
+                                 "%s: VP taken in the cycle of the error flag %0d", what, flag_cycle
+                                 ));
       end
-      check(discard_cycles[ctx].size() == 1 && discard_cycles[ctx][0] >= flag_cycle, $sformatf(
-            "%s: %0d discards, the first in cycle %0d",
-            what,
-            discard_cycles[ctx].size(),
-            discard_cycles[ctx].size() != 0 ? discard_cycles[ctx][0] : 0
-            ));
+      srr_tb_top.u_tests.check(
+          discard_cycles[ctx].size() == 1 && discard_cycles[ctx][0] >= flag_cycle, $sformatf(
+          "%s: %0d discards, the first in cycle %0d",
+          what,
+          discard_cycles[ctx].size(),
+          discard_cycles[ctx].size() != 0 ? discard_cycles[ctx][0] : 0
+          ));
 
       // The restart PC is that of the VP before, because nothing of the lost VP was merged
       if (reference_pc[chosen-1] != reference_pc[chosen-2]) begin
-        check(finished_pc[last_core(ctx)] == reference_pc[chosen-2], $sformatf(
-              "%s: restart at %08x, VP %0d left %08x and the lost VP would leave %08x",
-              what,
-              finished_pc[last_core(
-                  ctx
-              )],
-              chosen - 1,
-              reference_pc[chosen-2],
-              reference_pc[chosen-1]
-              ));
+        srr_tb_top.u_tests.check(finished_pc[last_core(ctx)] == reference_pc[chosen-2], $sformatf(
+                                 "%s: restart at %08x, VP %0d left %08x and the lost VP would leave %08x",
+                                 what,
+                                 finished_pc[last_core(
+                                     ctx
+                                 )],
+                                 chosen - 1,
+                                 reference_pc[chosen-2],
+                                 reference_pc[chosen-1]
+                                 ));
       end
       track_enable = 1'b0;
       srr_tb_top.u_tests.finish_program();
@@ -729,14 +787,15 @@ module srr_directed_tests;
       string what;
       what = $sformatf(
           "restore_restart: %s mode, second error on core%0d flagged %0d cycles after beat 0",
-          mode_name(
+          srr_tb_top.u_tests.mode_name(
               modes[variant]
           ),
           victims[variant],
           offsets[variant]
       );
       begin_case(what);
-      srr_tb_top.u_tests.prepare(modes[variant], "sort", "crc", 256);
+      // Short programs, so that the seven cases fit in the bench watchdog
+      srr_tb_top.u_tests.prepare(modes[variant], "matmul", "list", 256);
       srr_tb_top.boot();
       srr_tb_top.wait_cycles(1500);
       rollbacks(earlier);
@@ -750,7 +809,7 @@ module srr_directed_tests;
         waited++;
       end
       first_beat = srr_tb_top.cycle;
-      check(
+      srr_tb_top.u_tests.check(
           srr_tb_top.dut_core_restore[0].beat_valid &&
             srr_tb_top.dut_core_restore[0].beat_index_a == 0,
           {what, ": no restore beat 0"});
@@ -763,14 +822,14 @@ module srr_directed_tests;
       end
       parity_now(victims[variant], second_flag);
       wait_restart(0, 200, restarted);
-      check(restarted, {what, ": no restart"});
-      check(!srr_tb_top.reset_request, {what, ": the block escalated"});
-      check(last_flag[0] == second_flag, $sformatf(
-            "%s: recovery measured from cycle %0d, second flag in %0d",
-            what,
-            last_flag[0],
-            second_flag
-            ));
+      srr_tb_top.u_tests.check(restarted, {what, ": no restart"});
+      srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+      srr_tb_top.u_tests.check(last_flag[0] == second_flag, $sformatf(
+                               "%s: recovery measured from cycle %0d, second flag in %0d",
+                               what,
+                               last_flag[0],
+                               second_flag
+                               ));
 
       // Both cores halted when the second error came: beats again, no new abort
       if (offsets[variant] < RestoreBeats) begin
@@ -778,16 +837,16 @@ module srr_directed_tests;
           if (modes[variant] == MODE_SPLIT && core != 0) begin
             continue;
           end
-          check(restore_restarts[core] >= 1, $sformatf(
-                "%s: the beats to core%0d did not start again", what, core));
-          check(abort_rises[core] == 1, $sformatf(
-                "%s: %0d aborts toward core%0d", what, abort_rises[core], core));
+          srr_tb_top.u_tests.check(restore_restarts[core] >= 1, $sformatf(
+                                   "%s: the beats to core%0d did not start again", what, core));
+          srr_tb_top.u_tests.check(abort_rises[core] == 1, $sformatf(
+                                   "%s: %0d aborts toward core%0d", what, abort_rises[core], core));
         end
       end
       srr_tb_top.u_tests.finish_program();
       rollbacks(later);
-      check(later - earlier == 1, $sformatf(
-            "%s: %0d rollbacks counted, expected 1", what, later - earlier));
+      srr_tb_top.u_tests.check(later - earlier == 1, $sformatf(
+                               "%s: %0d rollbacks counted, expected 1", what, later - earlier));
       end_case(what, 1);
     end
   endtask
@@ -801,7 +860,8 @@ module srr_directed_tests;
       longint unsigned accepted;
       bit restarted;
       string what;
-      what = $sformatf("full_journal_error: %s mode", mode_name(srr_mode_e'(mode)));
+      what =
+          $sformatf("full_journal_error: %s mode", srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
       begin_case(what);
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_fill", "t_fill", 256);
       srr_tb_top.boot();
@@ -821,7 +881,7 @@ module srr_directed_tests;
         end
         waited++;
       end
-      check(held >= 20, {what, ": core 0 never held at AWREADY"});
+      srr_tb_top.u_tests.check(held >= 20, {what, ": core 0 never held at AWREADY"});
       parity_now(0, flag_cycle);
 
       // The held store is taken and answered before the restart, with memory still stalled
@@ -838,10 +898,13 @@ module srr_directed_tests;
         end
         waited++;
       end
-      check(restarts[last_core(0)] == 2, {what, ": no restart with memory stalled"});
-      check(accepted != 0, {what, ": the held store was not accepted during the recovery"});
-      note($sformatf(
-           "%s: held store accepted in cycle %0d, flag in cycle %0d", what, accepted, flag_cycle));
+      srr_tb_top.u_tests.check(restarts[last_core(0)] == 2, {
+                               what, ": no restart with memory stalled"});
+      srr_tb_top.u_tests.check(accepted != 0, {
+                               what, ": the held store was not accepted during the recovery"});
+      srr_tb_top.u_tests.note(
+          $sformatf(
+          "%s: held store accepted in cycle %0d, flag in cycle %0d", what, accepted, flag_cycle));
       srr_tb_top.wait_cycles(200);
       srr_tb_top.u_mem.set_ready_percent(70);
       srr_tb_top.u_tests.finish_program();
@@ -858,7 +921,8 @@ module srr_directed_tests;
       int core;
       int unsigned waited;
       string what;
-      what = $sformatf("vp_register_write: %s mode", mode_name(srr_mode_e'(mode)));
+      what =
+          $sformatf("vp_register_write: %s mode", srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
       begin_case(what);
       core = (srr_mode_e'(mode) == MODE_SPLIT) ? 0 : 1;
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_regwrite", "t_regwrite", 16);
@@ -895,22 +959,23 @@ module srr_directed_tests;
           track_ignore = 1'b1;
           parity_now(core, flag_cycle);
           wait_restart(context_of(core), 200, restarted);
-          check(restarted && finished_restores[core] == earlier + 1, $sformatf(
-                "%s: no restore after the error in cycle %0d", what, flag_cycle));
-          check(finished_words[core][expected.rd] == expected.value, $sformatf(
-                "%s: x%0d (%s before the VP) restored as %08x, the VP-cycle commit wrote %08x",
-                what,
-                expected.rd,
-                dirty ? "dirty" : "clean",
-                finished_words[core][expected.rd],
-                expected.value
-                ));
-          check(finished_pc[core] == expected.next_pc, $sformatf(
-                "%s: restart at %08x, the VP-cycle commit has next PC %08x",
-                what,
-                finished_pc[core],
-                expected.next_pc
-                ));
+          srr_tb_top.u_tests.check(restarted && finished_restores[core] == earlier + 1, $sformatf(
+                                   "%s: no restore after the error in cycle %0d", what, flag_cycle
+                                   ));
+          srr_tb_top.u_tests.check(finished_words[core][expected.rd] == expected.value, $sformatf(
+                                   "%s: x%0d (%s before the VP) restored as %08x, the VP-cycle commit wrote %08x",
+                                   what,
+                                   expected.rd,
+                                   dirty ? "dirty" : "clean",
+                                   finished_words[core][expected.rd],
+                                   expected.value
+                                   ));
+          srr_tb_top.u_tests.check(finished_pc[core] == expected.next_pc, $sformatf(
+                                   "%s: restart at %08x, the VP-cycle commit has next PC %08x",
+                                   what,
+                                   finished_pc[core],
+                                   expected.next_pc
+                                   ));
           if (dirty) begin
             dirty_cases++;
           end else begin
@@ -920,13 +985,14 @@ module srr_directed_tests;
           track_event = 1'b0;
         end
       end
-      note($sformatf(
-           "%s: %0d rollbacks to a VP that wrote a dirty register, %0d to a clean one",
-           what,
-           dirty_cases,
-           clean_cases
-           ));
-      check(dirty_cases == 3 && clean_cases == 3, {what, ": not every case was reached"});
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: %0d rollbacks to a VP that wrote a dirty register, %0d to a clean one",
+                              what,
+                              dirty_cases,
+                              clean_cases
+                              ));
+      srr_tb_top.u_tests.check(dirty_cases == 3 && clean_cases == 3, {
+                               what, ": not every case was reached"});
       track_enable = 1'b0;
       srr_tb_top.u_tests.finish_program();
       end_case(what, 6);
@@ -941,7 +1007,8 @@ module srr_directed_tests;
       longint unsigned beats;
       bit escalated;
       string what;
-      what = $sformatf("containment: %s mode, RETRY_LIMIT 0", mode_name(srr_mode_e'(mode)));
+      what = $sformatf("containment: %s mode, RETRY_LIMIT 0",
+                       srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
       begin_case(what);
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_fill", "t_fill", 256);
       srr_tb_top.u_mem.set_write_latency(60);
@@ -956,50 +1023,57 @@ module srr_directed_tests;
         @(negedge srr_tb_top.clk);
         waited++;
       end
-      check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
+      srr_tb_top.u_tests.check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
       containment_armed = 1'b1;
       parity_now(0, flag_cycle);
-      note($sformatf(
-           "%s: error flag in cycle %0d with %0d writes outstanding",
-           what,
-           flag_cycle,
-           writes_outstanding
-           ));
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: error flag in cycle %0d with %0d writes outstanding",
+                              what,
+                              flag_cycle,
+                              writes_outstanding
+                              ));
       wait_escalation(200, escalated);
-      check(escalated, {what, ": no escalation"});
+      srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
 
       // Presented writes complete; nothing new is presented; the request holds
       srr_tb_top.wait_cycles(2000);
-      check(containment_flag == flag_cycle, $sformatf(
-            "%s: flag seen in cycle %0d", what, containment_flag));
-      check(late_aw == 0, $sformatf("%s: %0d writes presented after the flag", what, late_aw));
-      check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes, $sformatf(
-            "%s: %0d AW, %0d last W and %0d B handshakes",
-            what,
-            aw_handshakes,
-            wlast_handshakes,
-            b_handshakes
-            ));
-      check(srr_tb_top.u_mem.write_side_idle(), {what, ": memory write side not idle"});
-      check(restarts[0] == 1 && restarts[1] == 1, $sformatf(
-            "%s: a core restarted after the escalation (%0d, %0d restarts)",
-            what,
-            restarts[0],
-            restarts[1]
-            ));
+      srr_tb_top.u_tests.check(containment_flag == flag_cycle, $sformatf(
+                               "%s: flag seen in cycle %0d", what, containment_flag));
+      srr_tb_top.u_tests.check(
+          late_aw == 0, $sformatf(
+          "%s: %0d writes presented after the flag, first: %s", what, late_aw, late_aw_message));
+      srr_tb_top.u_tests.check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes,
+                               $sformatf(
+                               "%s: %0d AW, %0d last W and %0d B handshakes",
+                               what,
+                               aw_handshakes,
+                               wlast_handshakes,
+                               b_handshakes
+                               ));
+      srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_side_idle(), {
+                               what, ": memory write side not idle"});
+      srr_tb_top.u_tests.check(restarts[0] == 1 && restarts[1] == 1, $sformatf(
+                               "%s: a core restarted after the escalation (%0d, %0d restarts)",
+                               what,
+                               restarts[0],
+                               restarts[1]
+                               ));
       beats = srr_tb_top.u_mem.write_beats;
       check_escalated(what, RetryLimitCause);
       srr_tb_top.wait_cycles(500);
-      check(srr_tb_top.u_mem.write_beats == beats, {what, ": memory written after the escalation"});
-      check(srr_tb_top.reset_request && srr_tb_top.irq, {what, ": reset request or irq dropped"});
-      check(
+      srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_beats == beats, {
+                               what, ": memory written after the escalation"});
+      srr_tb_top.u_tests.check(srr_tb_top.reset_request && srr_tb_top.irq, {
+                               what, ": reset request or irq dropped"});
+      srr_tb_top.u_tests.check(
           srr_tb_top.dut_core_restore[0].halt || srr_tb_top.dut_core_restore[0].abort ||
             srr_tb_top.core_halted[0],
           {what, ": core 0 runs after the escalation"});
 
       // A reset ends the request
       srr_tb_top.reset();
-      check(!srr_tb_top.reset_request && !srr_tb_top.irq, {what, ": request held through reset"});
+      srr_tb_top.u_tests.check(!srr_tb_top.reset_request && !srr_tb_top.irq, {
+                               what, ": request held through reset"});
       end_case(what, 0);
     end
   endtask
@@ -1020,7 +1094,7 @@ module srr_directed_tests;
         core = 0;
         what = $sformatf(
             "csr_window: %s mode, parity %0d cycles after the CSR write retires",
-            mode_name(
+            srr_tb_top.u_tests.mode_name(
                 srr_mode_e'(mode)
             ),
             delay
@@ -1048,23 +1122,24 @@ module srr_directed_tests;
           end
         end
         expect_escalation = (vp_cycle == 0 || vp_cycle >= flag_cycle);
-        note($sformatf(
-             "%s: CSR record in cycle %0d, VP in cycle %0d, flag in cycle %0d",
-             what,
-             csr_cycle,
-             vp_cycle,
-             flag_cycle
-             ));
+        srr_tb_top.u_tests.note($sformatf(
+                                "%s: CSR record in cycle %0d, VP in cycle %0d, flag in cycle %0d",
+                                what,
+                                csr_cycle,
+                                vp_cycle,
+                                flag_cycle
+                                ));
         if (expect_escalation) begin
           wait_escalation(200, escalated);
-          check(escalated, {what, ": no escalation for an error inside the window"});
+          srr_tb_top.u_tests.check(escalated, {
+                                   what, ": no escalation for an error inside the window"});
           if (escalated) begin
             check_escalated(what, SystemWindowCause);
           end
         end else begin
           wait_restart(0, 200, restarted);
-          check(restarted && !srr_tb_top.reset_request, {
-                what, ": no rollback for an error after the VP"});
+          srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {
+                                   what, ": no rollback for an error after the VP"});
           srr_tb_top.u_tests.finish_program();
         end
         end_case(what, expect_escalation ? 0 : 1);
@@ -1084,14 +1159,19 @@ module srr_directed_tests;
         int unsigned vps;
         logic [31:0] count;
         string what;
-        what =
-            $sformatf("retry_limit: %s mode, RETRY_LIMIT %0d", mode_name(srr_mode_e'(mode)), limit);
+        what = $sformatf(
+            "retry_limit: %s mode, RETRY_LIMIT %0d",
+            srr_tb_top.u_tests.mode_name(
+                srr_mode_e'(mode)
+            ),
+            limit
+        );
         begin_case(what);
         srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", 1024);
         srr_tb_top.reg_write(RegRetryLimit, 32'(limit));
         srr_tb_top.boot();
         wait_vp(0, 5000, seen);
-        check(seen, {what, ": no first VP"});
+        srr_tb_top.u_tests.check(seen, {what, ": no first VP"});
         srr_tb_top.wait_cycles(20);
         vps = vp_cycles[0].size();
 
@@ -1100,20 +1180,23 @@ module srr_directed_tests;
           @(negedge srr_tb_top.clk);
           parity_now(0, flag_cycle);
           wait_restart(0, 200, restarted);
-          check(restarted, $sformatf("%s: rollback %0d did not restart", what, attempt + 1));
+          srr_tb_top.u_tests.check(restarted, $sformatf(
+                                   "%s: rollback %0d did not restart", what, attempt + 1));
           srr_tb_top.wait_cycles(10);
         end
-        check(vp_cycles[0].size() == vps, {what, ": a VP came between the errors"});
+        srr_tb_top.u_tests.check(vp_cycles[0].size() == vps, {what, ": a VP came between the errors"
+                                 });
         clear_error_log();
         @(negedge srr_tb_top.clk);
         parity_now(0, flag_cycle);
         wait_escalation(200, escalated);
-        check(escalated, {what, ": the error past the limit did not escalate"});
+        srr_tb_top.u_tests.check(escalated, {what, ": the error past the limit did not escalate"});
         if (escalated) begin
           check_escalated(what, RetryLimitCause);
         end
-        read_register(RollbackParity, count);
-        check(count == 32'(limit), $sformatf("%s: CNT_RB_PARITY %0d", what, count));
+        srr_tb_top.u_tests.read_register(RollbackParity, count);
+        srr_tb_top.u_tests.check(count == 32'(limit), $sformatf("%s: CNT_RB_PARITY %0d", what, count
+                                 ));
         end_case(what, limit);
         srr_tb_top.reset();
       end
@@ -1126,7 +1209,7 @@ module srr_directed_tests;
         string what;
         what = $sformatf(
             "retry_limit: %s mode, RETRY_LIMIT 1, VP between two errors",
-            mode_name(
+            srr_tb_top.u_tests.mode_name(
                 srr_mode_e'(mode)
             )
         );
@@ -1140,7 +1223,8 @@ module srr_directed_tests;
           @(negedge srr_tb_top.clk);
           parity_now(0, flag_cycle);
           wait_restart(0, 200, restarted);
-          check(restarted, $sformatf("%s: rollback %0d did not restart", what, attempt + 1));
+          srr_tb_top.u_tests.check(restarted, $sformatf(
+                                   "%s: rollback %0d did not restart", what, attempt + 1));
         end
         srr_tb_top.u_tests.finish_program();
         end_case(what, 4);
@@ -1152,6 +1236,7 @@ module srr_directed_tests;
   task automatic test_split_rollback_drain();
     for (int victim = 0; victim < 2; victim++) begin
       int other;
+      int unsigned demanded;
       string what;
       other = 1 - victim;
       what  = $sformatf("split_rollback_drain: core%0d rolls back, core%0d drains", victim, other);
@@ -1162,32 +1247,67 @@ module srr_directed_tests;
       srr_tb_top.u_mem.set_ready_percent(100);
       srr_tb_top.boot();
       srr_tb_top.wait_cycles(600);
+      demanded = 0;
       for (int attempt = 0; attempt < 5; attempt++) begin
         longint unsigned flag_cycle;
         longint unsigned other_commits;
-        longint unsigned other_beats;
+        longint unsigned other_writes;
         int unsigned other_discards;
         int unsigned other_aborts;
+        int unsigned validated;
         bit restarted;
         if ((srr_tb_top.at_halt & 2'b11) != 0) begin
           break;
         end
-        other_commits = srr_tb_top.commits[other];
-        other_beats = srr_tb_top.u_mem.write_beats;
+        other_commits  = srr_tb_top.commits[other];
         other_discards = discard_cycles[other].size();
-        other_aborts = abort_rises[other];
+        other_aborts   = abort_rises[other];
         @(negedge srr_tb_top.clk);
         parity_now(victim, flag_cycle);
+
+        // Validated entries of the other ring that have not gone out, as the model sees them at
+        // the flag; its writes are told apart by their program window
+        while (srr_tb_top.cycle < flag_cycle) begin
+          @(negedge srr_tb_top.clk);
+        end
+        validated = 0;
+        foreach (srr_tb_top.u_model.journal[other][index]) begin
+          if (int'(srr_tb_top.u_model.journal[other][index].state) == EntryValidated) begin
+            validated++;
+          end
+        end
+        other_writes = aw_window_handshakes[other];
         wait_restart(victim, 200, restarted);
-        check(restarted, $sformatf("%s: no restart after error %0d", what, attempt));
-        check(discard_cycles[other].size() == other_discards && abort_rises[other] == other_aborts,
-              $sformatf("%s: context %0d was disturbed", what, other));
-        check(srr_tb_top.commits[other] > other_commits || srr_tb_top.at_halt[other], $sformatf(
-              "%s: core%0d retired nothing during the recovery", what, other));
-        check(srr_tb_top.u_mem.write_beats > other_beats, {
-              what, ": no write drained during the recovery"});
+        srr_tb_top.u_tests.check(restarted, $sformatf(
+                                 "%s: no restart after error %0d", what, attempt));
+        srr_tb_top.u_tests.check(
+            discard_cycles[other].size() == other_discards && abort_rises[other] == other_aborts,
+            $sformatf("%s: context %0d was disturbed", what, other));
+        srr_tb_top.u_tests.check(
+            srr_tb_top.commits[other] > other_commits || srr_tb_top.at_halt[other], $sformatf(
+            "%s: core%0d retired nothing during the recovery", what, other));
+        srr_tb_top.u_tests.note($sformatf(
+                                "%s: error %0d, %0d validated entries of ring %0d at the flag, %0d of its writes during the recovery",
+                                what,
+                                attempt,
+                                validated,
+                                other,
+                                aw_window_handshakes[other] - other_writes
+                                ));
+        if (validated != 0) begin
+          demanded++;
+          srr_tb_top.u_tests.check(aw_window_handshakes[other] > other_writes, $sformatf(
+                                   "%s: ring %0d held %0d validated entries at the flag of error %0d and drained no write during the recovery",
+                                   what,
+                                   other,
+                                   validated,
+                                   attempt
+                                   ));
+        end
         srr_tb_top.wait_cycles(700);
       end
+      srr_tb_top.u_tests.check(demanded != 0, {
+                               what, ": the other ring never held validated entries at a flag"});
       srr_tb_top.u_mem.set_ready_percent(70);
       srr_tb_top.u_tests.finish_program();
       end_case(what, 1);
@@ -1205,7 +1325,7 @@ module srr_directed_tests;
     srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "sort", "", 256);
     srr_tb_top.boot();
     srr_tb_top.wait_cycles(800);
-    read_register(RollbackAxi, earlier);
+    srr_tb_top.u_tests.read_register(RollbackAxi, earlier);
     caught = 0;
     for (int attempt = 0; attempt < 3; attempt++) begin
       int unsigned waited;
@@ -1238,23 +1358,25 @@ module srr_directed_tests;
           end
         end
       end
-      check(found, {what, ": no load found"});
+      srr_tb_top.u_tests.check(found, {what, ": no load found"});
       wait_restart(0, 300, restarted);
       ar_mismatch_armed = 1'b0;
-      check(restarted, {what, ": no rollback after the wrong load address"});
-      check(ar_mismatch_cycle != 0, {what, ": core 1 never presented a different read"});
-      read_register(RegErrInfo, info);
-      check(info[31] && info[3:0] == AxiMismatchCause[3:0], $sformatf(
-            "%s: ERR_INFO %08x, expected an AXI mismatch", what, info));
+      srr_tb_top.u_tests.check(restarted, {what, ": no rollback after the wrong load address"});
+      srr_tb_top.u_tests.check(ar_mismatch_cycle != 0, {
+                               what, ": core 1 never presented a different read"});
+      srr_tb_top.u_tests.read_register(RegErrInfo, info);
+      srr_tb_top.u_tests.check(info[31] && info[3:0] == AxiMismatchCause[3:0], $sformatf(
+                               "%s: ERR_INFO %08x, expected an AXI mismatch", what, info));
       if (restarted) begin
         caught++;
       end
       srr_tb_top.wait_cycles(600);
     end
     srr_tb_top.u_tests.finish_program();
-    read_register(RollbackAxi, later);
-    check(later - earlier == caught, $sformatf(
-          "%s: CNT_RB_AXI rose by %0d for %0d errors", what, later - earlier, caught));
+    srr_tb_top.u_tests.read_register(RollbackAxi, later);
+    srr_tb_top.u_tests.check(
+        later - earlier == caught, $sformatf(
+        "%s: CNT_RB_AXI rose by %0d for %0d errors", what, later - earlier, caught));
     end_case(what, caught);
   endtask
 
@@ -1307,7 +1429,8 @@ module srr_directed_tests;
             parity_now(core, flag_cycle);
             injected = 1;
             repeat (1 + parity_delay(core)) @(negedge srr_tb_top.clk);
-            check(device_ar_count == 2, {what, ": the device read issued before the flag"});
+            srr_tb_top.u_tests.check(device_ar_count == 2, {
+                                     what, ": the device read issued before the flag"});
             return;
           end
         end
@@ -1329,7 +1452,8 @@ module srr_directed_tests;
             vps_at_issue = vp_cycles[context_of(core)].size();
             if (step == STEP_READ_OUTSTANDING) begin
               parity_now(core, flag_cycle);
-              check(device_r_cycle < issue_cycle, {what, ": the device answered too early"});
+              srr_tb_top.u_tests.check(device_r_cycle < issue_cycle, {
+                                       what, ": the device answered too early"});
               injected = 1;
               return;
             end
@@ -1347,8 +1471,9 @@ module srr_directed_tests;
               srr_tb_top.dut_core_commit[core].insn[6:0] == LoadOpcode &&
               device_r_cycle > issue_cycle) begin
             if (step == STEP_FORCED_VP) begin
-              check(vp_cycles[context_of(core)].size() > vps_at_issue, {
-                    what, ": no VP between the issue and the commit of the device load"});
+              srr_tb_top.u_tests.check(
+                  vp_cycles[context_of(core)].size() > vps_at_issue, {
+                  what, ": no VP between the issue and the commit of the device load"});
             end
             parity_now(core, flag_cycle);
             injected = 1;
@@ -1377,7 +1502,8 @@ module srr_directed_tests;
       int unsigned sequence_reads;
       bit restarted;
       string what;
-      what = $sformatf("device %s: %s mode", step_name(step), mode_name(srr_mode_e'(mode)));
+      what = $sformatf("device %s: %s mode", step_name(step),
+                       srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
       begin_case(what);
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), program_name, "t_spin", 256);
       if (step == STEP_READ_OUTSTANDING || step == STEP_FORCED_VP) begin
@@ -1387,13 +1513,13 @@ module srr_directed_tests;
       order_check = 1'b1;
       order_check_lockstep_reads = (srr_mode_e'(mode) == MODE_LOCKSTEP);
       steps_buffer = symbol_address(srr_tb_top.program_file[0], buffer_name);
-      check(steps_buffer != 0, {what, ": no buffer symbol"});
+      srr_tb_top.u_tests.check(steps_buffer != 0, {what, ": no buffer symbol"});
       srr_tb_top.boot();
       injected = 0;
       if (step != STEP_NONE) begin
         inject_at_step(step, 0, what, injected);
         wait_restart(0, 300, restarted);
-        check(restarted, {what, ": no restart after the error"});
+        srr_tb_top.u_tests.check(restarted, {what, ": no restart after the error"});
       end
       fork
         srr_tb_top.wait_halt();
@@ -1411,12 +1537,12 @@ module srr_directed_tests;
 
       // Side effects exactly once, in program order
       total = srr_tb_top.u_core0.get_register(10);
-      check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
-            "%s: sum of SEQUENCE reads %0d, expected %0d",
-            what,
-            total,
-            DeviceSteps * (DeviceSteps + 1) / 2
-            ));
+      srr_tb_top.u_tests.check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
+                               "%s: sum of SEQUENCE reads %0d, expected %0d",
+                               what,
+                               total,
+                               DeviceSteps * (DeviceSteps + 1) / 2
+                               ));
       pushes = 0;
       sequence_reads = 0;
       size = srr_tb_top.u_periph.log_size();
@@ -1428,14 +1554,16 @@ module srr_directed_tests;
         srr_tb_top.u_periph.log_entry(index, write, offset, data);
         step_index = index / (pushes_per_step + 1);
         if (index % (pushes_per_step + 1) == 0) begin
-          check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index), $sformatf(
-                "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
+          srr_tb_top.u_tests.check(
+              write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index), $sformatf(
+              "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
         end else if (index % (pushes_per_step + 1) == 1 && pushes_per_step == 2) begin
-          check(write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index + 100),
-                $sformatf(
-                "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
+          srr_tb_top.u_tests.check(
+              write && offset == PeriphFifo && data == 32'(DeviceSteps - step_index + 100),
+              $sformatf(
+              "%s: access %0d is write %0d to %03x of %0d", what, index, write, offset, data));
         end else begin
-          check(
+          srr_tb_top.u_tests.check(
               !write && offset == PeriphSequence && data == 32'(step_index + 1), $sformatf(
               "%s: access %0d is write %0d to %03x returning %0d", what, index, write, offset, data
               ));
@@ -1446,10 +1574,11 @@ module srr_directed_tests;
           sequence_reads++;
         end
       end
-      check(size == (pushes_per_step + 1) * DeviceSteps, $sformatf(
-            "%s: %0d device accesses, expected %0d", what, size, (pushes_per_step + 1) * DeviceSteps
-            ));
-      check(
+      srr_tb_top.u_tests.check(
+          size == (pushes_per_step + 1) * DeviceSteps, $sformatf(
+          "%s: %0d device accesses, expected %0d", what, size, (pushes_per_step + 1) * DeviceSteps
+          ));
+      srr_tb_top.u_tests.check(
           srr_tb_top.u_periph.fifo_pushes == 64'(pushes_per_step * DeviceSteps) &&
             srr_tb_top.u_periph.reads == 64'(DeviceSteps),
           $sformatf(
@@ -1464,23 +1593,24 @@ module srr_directed_tests;
         logic [31:0] expected_sum;
         buffer = steps_buffer;
         expected_sum = 32'((index + 1) * (index + 2) / 2);
-        check(srr_tb_top.u_mem.read_word(buffer + 16 * index
-              ) == 32'(DeviceSteps - index) && srr_tb_top.u_mem.read_word(buffer + 16 * index + 4
-              ) == 32'(DeviceSteps - index + 100) && srr_tb_top.u_mem.read_word(
-              buffer + 16 * index + 8) == expected_sum, $sformatf(
-              "%s: memory of step %0d holds %0d %0d %0d",
-              what,
-              index,
-              srr_tb_top.u_mem.read_word(
-                  buffer + 16 * index
-              ),
-              srr_tb_top.u_mem.read_word(
-                  buffer + 16 * index + 4
-              ),
-              srr_tb_top.u_mem.read_word(
-                  buffer + 16 * index + 8
-              )
-              ));
+        srr_tb_top.u_tests.check(srr_tb_top.u_mem.read_word(buffer + 16 * index
+                                 ) == 32'(DeviceSteps - index) && srr_tb_top.u_mem.read_word(
+                                 buffer + 16 * index + 4
+                                 ) == 32'(DeviceSteps - index + 100) && srr_tb_top.u_mem.read_word(
+                                 buffer + 16 * index + 8) == expected_sum, $sformatf(
+                                 "%s: memory of step %0d holds %0d %0d %0d",
+                                 what,
+                                 index,
+                                 srr_tb_top.u_mem.read_word(
+                                     buffer + 16 * index
+                                 ),
+                                 srr_tb_top.u_mem.read_word(
+                                     buffer + 16 * index + 4
+                                 ),
+                                 srr_tb_top.u_mem.read_word(
+                                     buffer + 16 * index + 8
+                                 )
+                                 ));
       end
       end_case(what, injected);
     end
@@ -1503,7 +1633,8 @@ module srr_directed_tests;
     join
     if (with_error) begin
       wait_restart(0, 200, restarted);
-      check(restarted, {what, ": no restart after the error during the drain handshake"});
+      srr_tb_top.u_tests.check(restarted, {
+                               what, ": no restart after the error during the drain handshake"});
     end
     srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
     srr_tb_top.u_tests.expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {what, ": journal empty"
@@ -1524,7 +1655,8 @@ module srr_directed_tests;
     srr_tb_top.reg_write(RegCommand, CommandResume);
     srr_tb_top.u_tests.wait_status(StatusDrained | StatusMode,
                                    (mode == MODE_SPLIT) ? StatusMode : 32'h0, {what, ": resume"});
-    note($sformatf("%s: running in %s mode", what, mode_name(mode)));
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: running in %s mode", what, srr_tb_top.u_tests.mode_name(mode)));
   endtask
 
   task automatic test_drain_switch_error();
@@ -1569,11 +1701,11 @@ module srr_directed_tests;
         seen = 1'b1;
       end
     end
-    check(seen, {what, ": no device load waiting"});
+    srr_tb_top.u_tests.check(seen, {what, ": no device load waiting"});
     srr_tb_top.reg_write(RegCommand, CommandDrain);
     srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
-    check(device_ar_count == 3, $sformatf("%s: %0d device reads when drained", what, device_ar_count
-          ));
+    srr_tb_top.u_tests.check(device_ar_count == 3, $sformatf(
+                             "%s: %0d device reads when drained", what, device_ar_count));
     srr_tb_top.reg_write(RegCtrl, 32'h0);
     srr_tb_top.mode = MODE_LOCKSTEP;
     srr_tb_top.reg_write(RegCommand, CommandResume);
@@ -1581,9 +1713,9 @@ module srr_directed_tests;
     srr_tb_top.wait_halt();
     srr_tb_top.quiesce();
     total = srr_tb_top.u_core0.get_register(10);
-    check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
-          "%s: sum of SEQUENCE reads %0d", what, total));
-    check(
+    srr_tb_top.u_tests.check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
+                             "%s: sum of SEQUENCE reads %0d", what, total));
+    srr_tb_top.u_tests.check(
         srr_tb_top.u_periph.fifo_pushes == 64'(DeviceSteps) &&
           srr_tb_top.u_periph.reads == 64'(DeviceSteps),
         $sformatf(
@@ -1612,7 +1744,8 @@ module srr_directed_tests;
       longint unsigned device_before;
       int unsigned ready_errors;
       string what;
-      what = $sformatf("reset_first_cycle: %s mode", mode_name(srr_mode_e'(mode)));
+      what =
+          $sformatf("reset_first_cycle: %s mode", srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
       begin_case(what);
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_devsteps", "t_fill", 256);
       srr_tb_top.boot();
@@ -1652,8 +1785,9 @@ module srr_directed_tests;
           end
         end
       join
-      check(ready_errors == 0, $sformatf(
-            "%s: %0d cycles with a ready or valid high in reset", what, ready_errors));
+      srr_tb_top.u_tests.check(
+          ready_errors == 0, $sformatf(
+          "%s: %0d cycles with a ready or valid high in reset", what, ready_errors));
       writes_before = srr_tb_top.u_mem.write_beats;
       device_before = srr_tb_top.u_periph.side_effects;
 
@@ -1684,20 +1818,23 @@ module srr_directed_tests;
           srr_tb_top.apb_override_req = '0;
         end
       join
-      check(pready && !pslverr && prdata == 32'h5352_0100, $sformatf(
-            "%s: APB read set up in the first cycle: PREADY %0d PSLVERR %0d PRDATA %08x",
-            what,
-            pready,
-            pslverr,
-            prdata
-            ));
-      check(write_done, {what, ": core 0 store not answered"});
-      check(read_beats == 1 && !read_last_error, {what, ": core 1 load not answered"});
+      srr_tb_top.u_tests.check(pready && !pslverr && prdata == 32'h5352_0100, $sformatf(
+                               "%s: APB read set up in the first cycle: PREADY %0d PSLVERR %0d PRDATA %08x",
+                               what,
+                               pready,
+                               pslverr,
+                               prdata
+                               ));
+      srr_tb_top.u_tests.check(write_done, {what, ": core 0 store not answered"});
+      srr_tb_top.u_tests.check(read_beats == 1 && !read_last_error, {
+                               what, ": core 1 load not answered"});
 
       // No side effect
       srr_tb_top.wait_cycles(200);
-      check(srr_tb_top.u_mem.write_beats == writes_before, {what, ": a write reached memory"});
-      check(srr_tb_top.u_periph.side_effects == device_before, {what, ": a device access"});
+      srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_beats == writes_before, {
+                               what, ": a write reached memory"});
+      srr_tb_top.u_tests.check(srr_tb_top.u_periph.side_effects == device_before, {
+                               what, ": a device access"});
       srr_tb_top.u_tests.expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {
                                          what, ": journal empty"});
       srr_tb_top.u_tests.expect_register(RegStatus, 32'h0, 32'h0000_771F, {
@@ -1714,6 +1851,727 @@ module srr_directed_tests;
     end
   endtask
 
+  // Ring slot of a model entry: ring c is bank c in split mode, entry i is slot i in lockstep.
+  // The slot counts only when the block holds that word there.
+  function automatic int slot_of_entry(input int ctx, input int unsigned position,
+                                       input logic [31:0] address);
+    int slot;
+    slot = (srr_tb_top.mode == MODE_SPLIT) ? int'(position) * NumBanks + ctx : int'(position);
+    if (slot < 0 || slot >= JournalEntries) begin
+      return -1;
+    end
+    if (!srr_tb_top.u_sites.entry_occupied(
+            slot
+        ) || srr_tb_top.u_sites.entry_address(
+            slot
+        ) != address) begin
+      return -1;
+    end
+    return slot;
+  endfunction
+
+  // A validated entry not yet issued, at least `ahead` entries behind the drain head, whose word
+  // has no other entry in the ring
+  function automatic void pick_unread_entry(input int ctx, input int unsigned ahead,
+                                            output int index, output int slot,
+                                            output logic [31:0] address);
+    int head;
+    index = -1;
+    slot = -1;
+    address = '0;
+    head = -1;
+    foreach (srr_tb_top.u_model.journal[ctx][position]) begin
+      if (head < 0 && int'(srr_tb_top.u_model.journal[ctx][position].state) != EntryIssued) begin
+        head = position;
+      end
+    end
+    if (head < 0) begin
+      return;
+    end
+    for (
+        int position = head + int'(ahead);
+        position < srr_tb_top.u_model.journal[ctx].size();
+        position++
+    ) begin
+      logic [31:0] word;
+      int copies;
+      if (int'(srr_tb_top.u_model.journal[ctx][position].state) != EntryValidated ||
+          srr_tb_top.u_model.journal[ctx][position].device) begin
+        continue;
+      end
+      word   = {srr_tb_top.u_model.journal[ctx][position].word_addr, 2'b00};
+      copies = 0;
+      foreach (srr_tb_top.u_model.journal[ctx][other]) begin
+        if ({srr_tb_top.u_model.journal[ctx][other].word_addr, 2'b00} == word) begin
+          copies++;
+        end
+      end
+      if (copies != 1) begin
+        continue;
+      end
+      slot = slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][position].position, word);
+      if (slot >= 0) begin
+        index   = position;
+        address = word;
+        return;
+      end
+    end
+  endfunction
+
+  // Words of the entries at and behind index that no entry ahead of it also holds
+  function automatic void forbid_from(input int ctx, input int index);
+    bit ahead[logic [31:0]];
+    forbidden_words.delete();
+    foreach (srr_tb_top.u_model.journal[ctx][position]) begin
+      logic [31:0] word;
+      word = {srr_tb_top.u_model.journal[ctx][position].word_addr, 2'b00};
+      if (position < index) begin
+        ahead[word] = 1'b1;
+      end
+    end
+    foreach (srr_tb_top.u_model.journal[ctx][position]) begin
+      logic [31:0] word;
+      word = {srr_tb_top.u_model.journal[ctx][position].word_addr, 2'b00};
+      if (position >= index && !ahead.exists(word)) begin
+        forbidden_words[word] = 1'b1;
+      end
+    end
+    forbidden_writes = 0;
+    forbidden_armed  = 1'b1;
+  endfunction
+
+  // Error log of an error in validated data: cause, validated flag, correctability and address
+  task automatic check_logged(input string what, input logic [31:0] cause, input bit uncorrectable,
+                              input logic [31:0] address);
+    logic [31:0] info;
+    logic [31:0] logged_address;
+    srr_tb_top.u_tests.read_register(RegErrInfo, info);
+    srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
+    srr_tb_top.u_tests.check(
+        (info & ErrInfoValid) != 0 && info[3:0] == cause[3:0] && (info & ErrInfoValidated) != 0 &&
+        ((info & ErrInfoUncorrectable) != 0) == uncorrectable,
+        $sformatf(
+        "%s: ERR_INFO %08x, expected cause %0d in validated data, %s",
+        what,
+        info,
+        cause,
+        uncorrectable ? "uncorrectable" : "corrected"
+        ));
+    srr_tb_top.u_tests.check(logged_address == address, $sformatf(
+                             "%s: ERR_ADDR %08x, expected %08x", what, logged_address, address));
+  endtask
+
+  // After an escalation: writes already presented complete, nothing new, both cores halted
+  task automatic check_contained(input string what);
+    longint unsigned beats;
+    srr_tb_top.wait_cycles(2000);
+    srr_tb_top.u_tests.check(late_aw == 0, $sformatf(
+                             "%s: %0d writes presented after the escalation flag, first: %s",
+                             what,
+                             late_aw,
+                             late_aw_message
+                             ));
+    srr_tb_top.u_tests.check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes,
+                             $sformatf(
+                             "%s: %0d AW, %0d last W and %0d B handshakes",
+                             what,
+                             aw_handshakes,
+                             wlast_handshakes,
+                             b_handshakes
+                             ));
+    srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_side_idle(), {
+                             what, ": memory write side not idle"});
+    srr_tb_top.u_tests.check(
+        srr_tb_top.core_halted == 2'b11, $sformatf(
+        "%s: cores halted %b after the escalation", what, srr_tb_top.core_halted));
+    beats = srr_tb_top.u_mem.write_beats;
+    srr_tb_top.wait_cycles(500);
+    srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_beats == beats, {
+                             what, ": memory written after the escalation"});
+    srr_tb_top.u_tests.check(srr_tb_top.reset_request && srr_tb_top.irq, {
+                             what, ": reset request or irq dropped"});
+  endtask
+
+  // Double-bit upset in a validated entry the drain has not read, with writes in flight
+  task automatic test_containment_ecc();
+    for (int variant = 0; variant < 4; variant++) begin
+      srr_mode_e mode;
+      bit hold;
+      int ctx;
+      int index;
+      int slot;
+      logic [31:0] address;
+      longint unsigned inject_cycle;
+      int unsigned waited;
+      int unsigned steps;
+      bit escalated;
+      bit held_at_flag;
+      string what;
+      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      hold = (variant >= 2);
+      ctx = (mode == MODE_SPLIT) ? 1 : 0;
+      what = $sformatf(
+          "containment_ecc: %s mode, %s",
+          srr_tb_top.u_tests.mode_name(
+              mode
+          ),
+          hold ? "AWREADY held low across the flag" : "memory backpressure"
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(mode, "t_fill", "t_fill", 256);
+      srr_tb_top.u_mem.set_write_latency(60);
+      srr_tb_top.u_mem.set_ready_percent(hold ? 100 : 50);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(400);
+
+      // Writes in flight and a validated entry well behind the drain head
+      waited = 0;
+      slot   = -1;
+      while ((slot < 0 || writes_outstanding < 2) && waited < 20000) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        pick_unread_entry(ctx, DrainLookahead, index, slot, address);
+      end
+      srr_tb_top.u_tests.check(slot >= 0 && writes_outstanding >= 2, {
+                               what, ": no validated entry behind the drain with writes in flight"
+                               });
+      if (slot < 0) begin
+        end_case(what, 0);
+        continue;
+      end
+      forbid_from(ctx, index);
+      escalation_armed = 1'b1;
+      srr_tb_top.u_sites.flip_journal_word(32'(slot), DataDoubleFlip);
+      inject_cycle = srr_tb_top.cycle;
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: two data bits of entry %0d (%08x) flipped in cycle %0d, %0d writes outstanding",
+                              what,
+                              slot,
+                              address,
+                              inject_cycle,
+                              writes_outstanding
+                              ));
+
+      // Let one AW through at a time, so that the drain meets the entry while AWREADY is low
+      held_at_flag = 1'b0;
+      if (hold) begin
+        srr_tb_top.u_mem.set_aw_hold(1'b1);
+        steps = 0;
+        while (!srr_tb_top.reset_request && steps < 200) begin
+          for (int wait_index = 0; wait_index < 24 && !srr_tb_top.reset_request; wait_index++) begin
+            @(negedge srr_tb_top.clk);
+          end
+          if (srr_tb_top.reset_request) begin
+            break;
+          end
+          srr_tb_top.u_mem.set_aw_hold(1'b0);
+          waited = 0;
+          do begin
+            @(negedge srr_tb_top.clk);
+            waited++;
+          end while (!(srr_tb_top.mem_axi_req.aw_valid && srr_tb_top.mem_axi_rsp.aw_ready) &&
+                     !srr_tb_top.reset_request && waited < 4000);
+          srr_tb_top.u_mem.set_aw_hold(1'b1);
+          steps++;
+        end
+        // The flag lies at or before the reset request, which is where AWREADY is seen low
+        held_at_flag = srr_tb_top.reset_request && !srr_tb_top.mem_axi_rsp.aw_ready;
+        srr_tb_top.u_tests.note($sformatf(
+                                "%s: escalation after %0d single AWs, AWREADY %s, AWVALID %0d at the reset request",
+                                what,
+                                steps,
+                                held_at_flag ? "low" : "high",
+                                srr_tb_top.mem_axi_req.aw_valid
+                                ));
+        srr_tb_top.u_tests.check(held_at_flag, {
+                                 what, ": AWREADY was not low when the block escalated"});
+        srr_tb_top.wait_cycles(30);
+        srr_tb_top.u_mem.set_aw_hold(1'b0);
+      end
+      wait_escalation(100000, escalated);
+      srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
+      if (escalated) begin
+        srr_tb_top.u_tests.note($sformatf(
+                                "%s: reset request in cycle %0d, %0d cycles after the upset",
+                                what,
+                                containment_flag,
+                                containment_flag - inject_cycle
+                                ));
+        check_contained(what);
+        check_escalated(what, JournalDoubleCause);
+        check_logged(what, JournalDoubleCause, 1'b1, address);
+      end
+      srr_tb_top.u_mem.set_aw_hold(1'b0);
+      forbidden_armed = 1'b0;
+      srr_tb_top.reset();
+      srr_tb_top.u_tests.check(!srr_tb_top.reset_request && !srr_tb_top.irq, {
+                               what, ": request held through reset"});
+      end_case(what, 0);
+    end
+  endtask
+
+  // Single-bit upset in a protected tag field of a validated entry: repaired, nothing changes
+  task automatic test_tag_repair_top();
+    for (int variant = 0; variant < 4; variant++) begin
+      srr_mode_e mode;
+      bit race;
+      string what;
+      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      race = (variant >= 2);
+      what = $sformatf(
+          "tag_repair_top: %s mode, %s",
+          srr_tb_top.u_tests.mode_name(
+              mode
+          ),
+          race ? "upset as the entry's B response arrives, then the entry reallocated" :
+              "upset in a validated entry that loads read"
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(mode, "t_repair", "t_repair", 16);
+      srr_tb_top.u_mem.set_write_latency(race ? 40 : 300);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(1500);
+      for (int round = 0; round < 3; round++) begin
+        int ctx;
+        int index;
+        int slot;
+        logic [31:0] address;
+        logic [31:0] corrected_before;
+        logic [31:0] corrected_after;
+        logic [31:0] rollbacks_before;
+        logic [31:0] rollbacks_after;
+        longint unsigned flip_cycle;
+        longint unsigned b_before;
+        longint unsigned b_cycle;
+        int unsigned waited;
+        bit reallocated;
+        bit freed;
+        ctx = (mode == MODE_SPLIT) ? round % 2 : 0;
+        if ((srr_tb_top.at_halt & srr_tb_top.running_cores()) != 0) begin
+          break;
+        end
+        clear_error_log();
+        srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_before);
+        rollbacks(rollbacks_before);
+
+        // Pick the entry: any unread validated one, or the first of the write whose B is due
+        slot   = -1;
+        waited = 0;
+        while (slot < 0 && waited < 20000) begin
+          @(negedge srr_tb_top.clk);
+          waited++;
+          if (!race) begin
+            pick_unread_entry(ctx, 0, index, slot, address);
+          end else if (srr_tb_top.u_mem.b_queue.size() != 0 && !srr_tb_top.u_mem.b_valid_q &&
+                       srr_tb_top.u_mem.b_queue[0].due <= srr_tb_top.u_mem.cycle &&
+                       srr_tb_top.u_model.txn_q.size() != 0 &&
+                       srr_tb_top.u_model.txn_q[0].ctx == ctx) begin
+            logic [31:0] first;
+            first = {srr_tb_top.u_model.txn_q[0].addr[31:2], 2'b00};
+            foreach (srr_tb_top.u_model.journal[ctx][position]) begin
+              if (slot < 0 &&
+                  int'(srr_tb_top.u_model.journal[ctx][position].state) == EntryIssued &&
+                  {srr_tb_top.u_model.journal[ctx][position].word_addr, 2'b00} == first) begin
+                slot =
+                    slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][position].position, first);
+                address = first;
+              end
+            end
+          end
+        end
+        srr_tb_top.u_tests.check(slot >= 0, $sformatf(
+                                 "%s: no entry to upset in round %0d", what, round));
+        if (slot < 0) begin
+          break;
+        end
+
+        // One word-address bit of the tag, a field that the tag code protects
+        b_before = b_handshakes;
+        load_watch_core = (mode == MODE_SPLIT) ? ctx : 0;
+        load_watch_address = address;
+        load_watch_count = 0;
+        load_watch_armed = 1'b1;
+        srr_tb_top.u_sites.flip_tag_address(32'(slot), 32'(2 + round));
+        flip_cycle = srr_tb_top.cycle;
+        srr_tb_top.u_tests.note($sformatf(
+                                "%s: tag address bit %0d of entry %0d (%08x) flipped in cycle %0d",
+                                what,
+                                2 + round,
+                                slot,
+                                address,
+                                flip_cycle
+                                ));
+
+        // The B of the raced write, then the entry's slot taken by a new store
+        b_cycle = 0;
+        freed = 1'b0;
+        reallocated = 1'b0;
+        waited = 0;
+        while (waited < 20000 && !srr_tb_top.reset_request &&
+               (race ? !reallocated : (load_watch_count == 0 || waited < 400))) begin
+          @(negedge srr_tb_top.clk);
+          waited++;
+          if (b_cycle == 0 && b_handshakes != b_before) begin
+            b_cycle = srr_tb_top.cycle;
+          end
+          if (race && b_cycle != 0 && !srr_tb_top.u_sites.entry_occupied(slot)) begin
+            freed = 1'b1;
+          end
+          if (race && freed && !reallocated && srr_tb_top.u_sites.entry_occupied(slot)) begin
+            reallocated = 1'b1;
+            srr_tb_top.u_tests.note($sformatf(
+                                    "%s: entry %0d reallocated to %08x in cycle %0d",
+                                    what,
+                                    slot,
+                                    srr_tb_top.u_sites.entry_address(
+                                        slot
+                                    ),
+                                    srr_tb_top.cycle
+                                    ));
+          end
+        end
+        load_watch_armed = 1'b0;
+        srr_tb_top.wait_cycles(100);
+        srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+        rollbacks(rollbacks_after);
+        srr_tb_top.u_tests.check(
+            rollbacks_after == rollbacks_before, $sformatf(
+            "%s: %0d rollbacks after the tag upset", what, rollbacks_after - rollbacks_before));
+        srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_after);
+        if (race) begin
+          srr_tb_top.u_tests.check(reallocated, {what, ": the entry was not reallocated"});
+          srr_tb_top.u_tests.note(
+              $sformatf(
+              "%s: B of the raced write %0d cycles after the upset", what, b_cycle - flip_cycle));
+        end else begin
+          srr_tb_top.u_tests.check(load_watch_count != 0, $sformatf(
+                                   "%s: no load of %08x after the upset", what, address));
+        end
+
+        // An entry freed in the cycle of the upset is not repaired
+        if (!race || b_cycle > flip_cycle + 1) begin
+          srr_tb_top.u_tests.check(corrected_after > corrected_before, $sformatf(
+                                   "%s: CNT_CORRECTED %0d before the upset, %0d after",
+                                   what,
+                                   corrected_before,
+                                   corrected_after
+                                   ));
+          check_logged(what, TagParityCause, 1'b0, address);
+        end
+        srr_tb_top.wait_cycles(500);
+      end
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 0);
+    end
+  endtask
+
+  // A trap or SYSTEM record retired while a rollback's abort is under way turns it into an
+  // escalation, and then no write may rise after the rollback's error flag
+  task automatic test_system_abort_escalate();
+    srr_mode_e modes[8] = '{
+        MODE_SPLIT,
+        MODE_SPLIT,
+        MODE_SPLIT,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP,
+        MODE_LOCKSTEP
+    };
+    int victims[8] = '{0, 0, 0, 1, 1, 1, 0, 0};
+    int unsigned offsets[8] = '{1, 2, 3, 1, 2, 3, 3, 4};
+    for (int variant = 0; variant < 8; variant++) begin
+      logic [31:0] point;
+      longint unsigned flag_cycle;
+      logic [NumCores-1:0] cores;
+      logic [NumCores-1:0] halted;
+      bit system_seen;
+      bit escalated;
+      bit restarted;
+      int unsigned waited;
+      int core;
+      string what;
+      core = victims[variant];
+      what = $sformatf(
+          "system_abort_escalate: %s mode, parity on core%0d %0d cycles before its CSR write retires",
+          srr_tb_top.u_tests.mode_name(
+              modes[variant]
+          ),
+          core,
+          offsets[variant]
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(modes[variant], "t_sysdrain", "t_sysdrain", 256);
+      srr_tb_top.u_mem.set_write_latency(30);
+      srr_tb_top.u_mem.set_ready_percent(60);
+      point = symbol_address(
+          {
+            "t_sysdrain_", core == 1 && modes[variant] == MODE_SPLIT ? "1" : "0", ".hex"
+          },
+          "sysdrain_point"
+      );
+      srr_tb_top.u_tests.check(point != 0, {what, ": no symbol sysdrain_point"});
+      srr_tb_top.boot();
+
+      // Wait for the instruction offset records ahead of the CSR write
+      waited = 0;
+      forever begin
+        @(negedge srr_tb_top.clk);
+        #1ns;
+        waited++;
+        if (waited > 200000) begin
+          break;
+        end
+        if (core == 0 && !srr_tb_top.u_core0.halted_q &&
+            srr_tb_top.u_core0.pc_q == point - 32'(4 * offsets[variant])) begin
+          break;
+        end
+        if (core == 1 && !srr_tb_top.u_core1.halted_q &&
+            srr_tb_top.u_core1.pc_q == point - 32'(4 * offsets[variant])) begin
+          break;
+        end
+      end
+      srr_tb_top.u_tests.check(waited <= 200000, {what, ": the CSR write was never reached"});
+      containment_armed = 1'b1;
+      parity_now(core, flag_cycle);
+      containment_flag = flag_cycle;
+
+      // A trap or SYSTEM record presented before its core halts counts for the rollback
+      cores = (modes[variant] == MODE_SPLIT) ? 2'(1 << core) : 2'b11;
+      halted = '0;
+      system_seen = 1'b0;
+      waited = 0;
+      while ((halted & cores) != cores && waited < 100 && !srr_tb_top.reset_request) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        for (int index = 0; index < NumCores; index++) begin
+          if (cores[index] && !halted[index]) begin
+            if (srr_tb_top.dut_core_commit[index].valid &&
+                (srr_tb_top.dut_core_commit[index].insn[6:0] == SystemOpcode ||
+                 srr_tb_top.dut_core_commit[index].trap)) begin
+              system_seen = 1'b1;
+            end
+            if (srr_tb_top.core_halted[index]) begin
+              halted[index] = 1'b1;
+            end
+          end
+        end
+      end
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: flag in cycle %0d, SYSTEM record %s before the halt",
+                              what,
+                              flag_cycle,
+                              system_seen ? "presented" : "not presented"
+                              ));
+      if (system_seen) begin
+        wait_escalation(200, escalated);
+        srr_tb_top.u_tests.check(escalated, {
+                                 what, ": no escalation with a SYSTEM record in the rollback"});
+        if (escalated) begin
+          check_contained(what);
+          check_escalated(what, SystemWindowCause);
+        end
+        srr_tb_top.reset();
+        end_case(what, 0);
+      end else begin
+        // The core stopped before the CSR write: an ordinary rollback
+        containment_flag = 0;
+        containment_armed = 1'b0;
+        late_aw = 0;
+        wait_restart(context_of(core), 200, restarted);
+        srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {what, ": no rollback"});
+        srr_tb_top.u_tests.finish_program();
+        end_case(what, 1);
+      end
+    end
+  endtask
+
+  // ECC upsets in an entry of the epoch that a VP has just closed, while its stores may still be
+  // landing. The entry is validated data from the VP on, so a single error is corrected and a
+  // double error escalates.
+  task automatic test_close_window_error();
+    for (int variant = 0; variant < 8; variant++) begin
+      srr_mode_e mode;
+      int unsigned offset;
+      int unsigned bits;
+      int ctx;
+      longint unsigned open_serials[$];
+      longint unsigned closing[$];
+      int unsigned seen_vps;
+      int unsigned attempts;
+      int unsigned waited;
+      bit injected;
+      logic [31:0] address;
+      logic [JournalRamWidth-1:0] mask;
+      logic [31:0] corrected_before;
+      logic [31:0] corrected_after;
+      logic [31:0] rollbacks_before;
+      logic [31:0] rollbacks_after;
+      string what;
+      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      offset = 1 + (variant / 2) % 2;
+      bits = 1 + variant / 4;
+      ctx = 0;
+      mask = (bits == 1) ? DataSingleFlip : DataDoubleFlip;
+      what = $sformatf(
+          "close_window_error: %s mode, %s ECC upset %0d cycle%s after the VP",
+          srr_tb_top.u_tests.mode_name(
+              mode
+          ),
+          bits == 1 ? "single" : "double",
+          offset,
+          offset == 1 ? "" : "s"
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(mode, "t_sources", "t_sources", 256);
+
+      // Validated entries stay for the loads behind them
+      srr_tb_top.u_mem.set_write_latency(200);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(100);
+      clear_error_log();
+      srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_before);
+      rollbacks(rollbacks_before);
+
+      // Track the open entries; at a VP they are the closing epoch
+      injected = 1'b0;
+      attempts = 0;
+      waited   = 0;
+      address  = '0;
+      seen_vps = vp_cycles[ctx].size();
+      open_serials.delete();
+      while (!injected && attempts < 12 && waited < 100000 &&
+             (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        if (vp_cycles[ctx].size() != seen_vps) begin
+          int slot;
+          int position;
+          int entry_index;
+          logic [JournalRamWidth-1:0] original;
+          bit held;
+          seen_vps = vp_cycles[ctx].size();
+          closing  = open_serials;
+          open_serials.delete();
+          if (closing.size() == 0) begin
+            continue;
+          end
+          attempts++;
+
+          // The newest entry of the closing epoch, the one most likely still landing
+          repeat (offset - 1) @(negedge srr_tb_top.clk);
+          slot = -1;
+          entry_index = -1;
+          foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+            if (slot < 0 && srr_tb_top.u_model.journal[ctx][index].serial == closing[$]) begin
+              entry_index = index;
+              address = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+              position = int'(srr_tb_top.u_model.journal[ctx][index].position);
+              slot = slot_of_entry(ctx, 32'(position), address);
+            end
+          end
+          if (slot < 0) begin
+            srr_tb_top.u_tests.note(
+                $sformatf(
+                "%s: VP in cycle %0d, closing entry not yet in the journal", what, vp_cycles[ctx][$]
+                ));
+            continue;
+          end
+          if (bits == 2) begin
+            forbid_from(ctx, entry_index);
+          end
+          original = srr_tb_top.u_sites.journal_word(32'(slot));
+          srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+          srr_tb_top.u_tests.note($sformatf(
+                                  "%s: VP in cycle %0d, entry %0d (%08x) flipped in cycle %0d",
+                                  what,
+                                  vp_cycles[ctx][$],
+                                  slot,
+                                  address,
+                                  srr_tb_top.cycle
+                                  ));
+
+          // A store landing after the flip overwrites it; that upset never happened, so retry
+          held = 1'b1;
+          repeat (3) begin
+            @(negedge srr_tb_top.clk);
+            if (srr_tb_top.u_sites.journal_word(32'(slot)) != (original ^ mask)) begin
+              held = 1'b0;
+            end
+          end
+          if (!held) begin
+            srr_tb_top.u_tests.note(
+                $sformatf("%s: the flip of entry %0d was overwritten by its store", what, slot));
+            if (bits == 2) begin
+              forbidden_armed = 1'b0;
+            end
+            continue;
+          end
+          injected = 1'b1;
+          continue;
+        end
+        foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+          if (int'(srr_tb_top.u_model.journal[ctx][index].state) == EntryOpen &&
+              !srr_tb_top.u_model.journal[ctx][index].device) begin
+            bit known;
+            known = 1'b0;
+            foreach (open_serials[item]) begin
+              if (open_serials[item] == srr_tb_top.u_model.journal[ctx][index].serial) begin
+                known = 1'b1;
+              end
+            end
+            if (!known) begin
+              open_serials.push_back(srr_tb_top.u_model.journal[ctx][index].serial);
+            end
+          end
+        end
+      end
+      srr_tb_top.u_tests.check(injected, $sformatf(
+                               "%s: no upset held in %0d attempts", what, attempts));
+      if (!injected) begin
+        srr_tb_top.reset();
+        end_case(what, 0);
+        continue;
+      end
+
+      if (bits == 1) begin
+        // Corrected and logged, no rollback, memory as the golden run
+        srr_tb_top.wait_cycles(400);
+        srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+        rollbacks(rollbacks_after);
+        srr_tb_top.u_tests.check(
+            rollbacks_after == rollbacks_before, $sformatf(
+            "%s: %0d rollbacks after the upset", what, rollbacks_after - rollbacks_before));
+        srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_after);
+        srr_tb_top.u_tests.check(corrected_after > corrected_before, $sformatf(
+                                 "%s: CNT_CORRECTED %0d before the upset, %0d after",
+                                 what,
+                                 corrected_before,
+                                 corrected_after
+                                 ));
+        check_logged(what, JournalSingleCause, 1'b0, address);
+        if (!srr_tb_top.reset_request) begin
+          srr_tb_top.u_tests.finish_program();
+        end
+        end_case(what, 0);
+      end else begin
+        bit escalated;
+        escalation_armed = 1'b1;
+        wait_escalation(20000, escalated);
+        srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
+        if (escalated) begin
+          check_contained(what);
+          check_escalated(what, JournalDoubleCause);
+          check_logged(what, JournalDoubleCause, 1'b1, address);
+        end
+        srr_tb_top.reset();
+        end_case(what, 0);
+      end
+    end
+  endtask
+
   // Test selection
   function automatic bit has_test(input string name);
     case (name)
@@ -1722,7 +2580,8 @@ module srr_directed_tests;
           "device_order", "device_before_issue", "device_read_outstanding",
           "device_after_response", "device_after_commit", "device_forced_vp",
           "device_second_store", "drain_switch_error", "drain_device_pending",
-          "reset_first_cycle":
+          "reset_first_cycle", "containment_ecc", "tag_repair_top", "system_abort_escalate",
+          "close_window_error":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1806,6 +2665,22 @@ module srr_directed_tests;
       "reset_first_cycle":
       fork
         test_reset_first_cycle();
+      join
+      "containment_ecc":
+      fork
+        test_containment_ecc();
+      join
+      "tag_repair_top":
+      fork
+        test_tag_repair_top();
+      join
+      "system_abort_escalate":
+      fork
+        test_system_abort_escalate();
+      join
+      "close_window_error":
+      fork
+        test_close_window_error();
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase

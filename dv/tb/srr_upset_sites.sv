@@ -128,6 +128,11 @@ module srr_upset_sites
     tag_requests++;
   endtask
 
+  // Flip one bit of the word address in a tag
+  task automatic flip_tag_address(input int unsigned slot, input int unsigned bit_index);
+    flip_journal_tag(slot, TagBits'(1) << bit_index);
+  endtask
+
   task automatic flip_checkpoint(input int unsigned file, input int unsigned word,
                                  input int unsigned slot,
                                  input logic [CheckpointCodeWidth-1:0] mask);
@@ -137,6 +142,13 @@ module srr_upset_sites
     checkpoint_mask = mask;
     checkpoint_requests++;
   endtask
+
+  function automatic logic [JournalRamWidth-1:0] journal_word(input int unsigned slot);
+    if (slot % NumBanks == 0) begin
+      return srr_tb_top.u_dut.u_journal.g_bank[0].u_bank.u_ram.memory[slot/NumBanks];
+    end
+    return srr_tb_top.u_dut.u_journal.g_bank[1].u_bank.u_ram.memory[slot/NumBanks];
+  endfunction
 
   function automatic logic entry_occupied(input int unsigned slot);
     return tag_written[slot];

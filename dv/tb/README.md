@@ -187,6 +187,7 @@ context, flag and restart cycles. `make recovery` reads every log under `build/d
 | `load_hex(string file, output int count)` | Preloads memory; `count` is the number of bytes read, or -1 |
 | `read_word(addr)`, `write_word(addr, data)` | Backdoor word access |
 | `set_read_latency(min, max)`, `set_write_latency(cycles)`, `set_write_outstanding(count)`, `set_ready_percent(percent)` | Timing knobs, also set from plusargs |
+| `set_aw_hold(hold)` | Holds AWREADY low from the next cycle on while set; the other channels go on |
 | `set_error_range(index, base, size, resp)` | Answers accesses in `[base, base + size)` with `resp` (SLVERR or DECERR) and does not write; 4 ranges, size 0 turns one off |
 | `write_side_idle()` | No write accepted or outstanding and no AW or W presented |
 | `write_beats`, `write_bursts`, `reads`, `peak_writes_outstanding`, `error_responses` | Counters (variables), cleared by the reset and by `clear_counters()`; `error_responses` counts error B responses and error R beats |
