@@ -5,7 +5,7 @@ FORMAL_TASKS := fifo skid pending ring
 FORMAL_SIM   := $(BUILD)/formal/sim/srr_formal_sim
 FORMAL_RTL   := rtl/srr_pkg.sv rtl/srr_core_port_fifo.sv rtl/srr_mem_port_skid.sv \
                 rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv
-FORMAL_SRC   := $(FORMAL_DIR)/srr_fifo_formal.sv $(FORMAL_DIR)/srr_skid_formal.sv \
+FORMAL_SRC   := $(FORMAL_DIR)/srr_formal_tracker.sv $(FORMAL_DIR)/srr_fifo_formal.sv $(FORMAL_DIR)/srr_skid_formal.sv \
                 $(FORMAL_DIR)/srr_pending_formal.sv $(FORMAL_DIR)/srr_ring_formal.sv \
                 $(FORMAL_DIR)/srr_formal_sim.sv
 

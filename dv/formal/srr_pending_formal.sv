@@ -78,7 +78,6 @@ module srr_pending_formal
   end
 
   // Follow one marked record
-  assign mark_now = mark_i && !marked_q && !marked_done_q && push && !flush_i;
   assign head_marked = (marked_q && ahead_q == '0) || (mark_now && !stored);
   assign head_record = marked_q ? marked_q_record : push_record_i;
 
@@ -89,27 +88,25 @@ module srr_pending_formal
   assign head_equal = head_record.addr[AddrWidth-1:2] == commit_word_addr_i &&
       head_record.strb == commit_strb_i && ((head_record.data ^ commit_data_i) & lanes) == '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marked_q <= 1'b0;
-      marked_done_q <= 1'b0;
-      ahead_q <= '0;
-      marked_q_record <= '0;
-    end else if (flush_i) begin
-      marked_q <= 1'b0;
-    end else if (mark_now) begin
-      marked_done_q <= 1'b1;
-      marked_q <= !(take && !stored);
-      ahead_q <= count_q - CountWidth'(take_stored);
-      marked_q_record <= push_record_i;
-    end else if (marked_q && take_stored) begin
-      if (ahead_q == '0) begin
-        marked_q <= 1'b0;
-      end else begin
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end
-  end
+  srr_formal_tracker #(
+      .CountWidth(CountWidth),
+      .T         (srr_store_record_t)
+  ) u_tracker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .mark_i       (mark_i),
+      .push_i       (push),
+      .bypass_i     (take && !stored),
+      .push_data_i  (push_record_i),
+      .pop_i        (take_stored),
+      .count_i      (count_q),
+      .mark_now_o   (mark_now),
+      .marked_o     (marked_q),
+      .marked_done_o(marked_done_q),
+      .ahead_o      (ahead_q),
+      .marked_data_o(marked_q_record)
+  );
 
   `SRR_RESET_FIRST(clk_i, rst_ni)
 

@@ -12,9 +12,9 @@ depth 10
 abc pdr
 
 [script]
-fifo: read_slang -D FORMAL -I . srr_formal_defs.svh srr_core_port_fifo.sv srr_fifo_formal.sv --top srr_fifo_formal
-skid: read_slang -D FORMAL -I . srr_formal_defs.svh srr_mem_port_skid.sv srr_skid_formal.sv --top srr_skid_formal
-pending: read_slang -D FORMAL -I . srr_pkg.sv srr_commit_pending_queue.sv srr_pending_formal.sv --top srr_pending_formal
+fifo: read_slang -D FORMAL -I . srr_formal_defs.svh srr_core_port_fifo.sv srr_formal_tracker.sv srr_fifo_formal.sv --top srr_fifo_formal
+skid: read_slang -D FORMAL -I . srr_formal_defs.svh srr_mem_port_skid.sv srr_formal_tracker.sv srr_skid_formal.sv --top srr_skid_formal
+pending: read_slang -D FORMAL -I . srr_pkg.sv srr_commit_pending_queue.sv srr_formal_tracker.sv srr_pending_formal.sv --top srr_pending_formal
 ring: read_slang -D FORMAL -I . srr_pkg.sv srr_journal_ring.sv srr_ring_formal.sv --top srr_ring_formal
 fifo: prep -top srr_fifo_formal
 skid: prep -top srr_skid_formal
@@ -24,6 +24,7 @@ async2sync
 
 [files]
 srr_formal_defs.svh
+srr_formal_tracker.sv
 fifo: srr_fifo_formal.sv
 fifo: ../../rtl/srr_core_port_fifo.sv
 skid: srr_skid_formal.sv

@@ -60,25 +60,25 @@ module srr_skid_formal #(
   end
 
   // Follow one marked transfer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marked_q <= 1'b0;
-      marked_done_q <= 1'b0;
-      ahead_q <= '0;
-      marked_data_q <= '0;
-    end else if (!marked_q && !marked_done_q && mark_i && accept) begin
-      marked_q <= 1'b1;
-      marked_done_q <= 1'b1;
-      ahead_q <= count_q - 2'(send);
-      marked_data_q <= in_data_i;
-    end else if (marked_q && send) begin
-      if (ahead_q == '0) begin
-        marked_q <= 1'b0;
-      end else begin
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end
-  end
+  srr_formal_tracker #(
+      .CountWidth(2),
+      .T         (logic [Width-1:0])
+  ) u_tracker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (1'b0),
+      .mark_i       (mark_i),
+      .push_i       (accept),
+      .bypass_i     (1'b0),
+      .push_data_i  (in_data_i),
+      .pop_i        (send),
+      .count_i      (count_q),
+      .mark_now_o   (),
+      .marked_o     (marked_q),
+      .marked_done_o(marked_done_q),
+      .ahead_o      (ahead_q),
+      .marked_data_o(marked_data_q)
+  );
 
   `SRR_RESET_FIRST(clk_i, rst_ni)
 
