@@ -4,7 +4,10 @@ Sioule-RRU design review
 The architecture plan was checked by a review of the plan before design work began. Each finding
 R1 to R14 below names a case that broke the plan, its severity, the change made to the plan or the
 reason for none, and the test or run that covers it. Cases S1 to S5 come from a second review of
-the plan. Where the RTL does not have the fix yet, the row says so.
+the plan. Rows R15 to R24 come from a review of three later architecture changes (the epoch close
+after the VP, the drain stop in the error-flag cycle with withheld restarts, and the Hsiao code
+on the journal tags), each of which has a row of its own. Where the RTL does not have the fix
+yet, the row says so.
 
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
@@ -265,6 +268,169 @@ Findings
        (``srr_commit_if.sv``).
      - ``make unit-coreside`` passes. It detects a store commit with no AXI store and checks that
        the queue never reads empty in the cycle of a failing store check.
+   * - R15
+     - Reviewed architecture change, epoch close after the VP. The earlier rule required the
+       in-flight store table to be empty at the VP. A store spends its port-queue cycle and three
+       cycles in the table, so at one store in four instructions the conditions seldom held, every
+       watermark VP ran into the write hold, and split mode lost about 3% of its commit rate to that
+       hold.
+     - High
+     - The VP waits only until every store of the closing epoch has made its coalesce or allocate
+       decision. The journal keeps the validate pending until those stores have landed, takes no
+       store of the ring while it is pending, and ignores a discard that arrives then. Recomputed
+       for the commit rate: the ring's intake pauses 1 or 2 cycles per VP (longer only while the
+       bank is busy), which the 4-entry port queue absorbs at one store in four, so a VP still costs
+       no stall. A load in the window finds the closing stores in the in-flight table or as open
+       entries, which gives the same bytes. Findings R16 to R18 come from the review of this change.
+     - ``make perf`` (0.00% loss in both modes after the change, see `Runs`_). No test yet puts a
+       load, a device load, a rollback or an error into the close window, and the protocol models
+       section does not say that ``model/srr_pipeline.m`` has the pending validate.
+   * - R16
+     - Split mode, ring 0 empty and the drain idle. Core 0 stores to memory word M in cycle a and
+       issues a device load right behind it. M allocates a new entry and is in the select stage at
+       a+3, when the device trigger takes the VP. At a+4 M is in the write stage, so the ring count
+       (tail minus head) is still 0, and the device load finds the journal empty and the drain idle
+       and is released. Its read reaches memory a few cycles later, while M is validated at a+5 and
+       its AW leaves the memory port at a+11 at the earliest. The device read overtakes the earlier
+       store, which the device-load rule exists to prevent. In the same way the VP of a drain
+       handshake, taken while the last allocating store of an otherwise empty ring is still landing,
+       lets DRAINED rise before that store lands, and a mode change in the window then clears the
+       ring under it.
+     - High
+     - Needs a design change. The device-load release and DRAINED must also require that the ring
+       has no validate pending and no store of the context in the insert pipeline or the in-flight
+       table (allocation pointer equal to tail). The interface specification should say that the
+       journal of a context counts as empty only then.
+     - No test yet. A directed test needs a normal store and a device load back to back on an empty
+       ring, with the memory model checking that the device read follows the store's B.
+   * - R17
+     - RETRY_LIMIT 0. At a VP in cycle t store M is in the write stage, and a drain read holds its
+       bank for a cycle, so M lands at the end of t+1 and its entry E is validated at the end of
+       t+2. A single tag flip in E becomes visible in t+2, while E is written and not yet validated,
+       so it is reported as an error in open data. The rollback cannot discard E, because E belongs
+       to the epoch that the VP closed, yet it escalates with cause 11. With a higher limit it is a
+       rollback that discards nothing, counted in CNT_RB_TAG and in the retry count of the next
+       epoch, and E is repaired after the validate all the same. A single ECC error in E found by a
+       load in t+2 takes the same path.
+     - Low
+     - Needs a design change. While the validate of a ring is pending, every written entry of the
+       ring belongs to the closing epoch, so the tag check and the decoders should class errors in
+       such entries as errors in validated data, and the tag repair may start on them.
+     - No test yet. ``make unit-journal`` can place a tag flip and an SRAM flip in an entry that
+       lands after the VP.
+   * - R18
+     - The scrubber reads the dirty log slot of word k in cycle S and decodes a double error in S+1
+       (timed as the restore streamer). The sequencer sees the registered report only in S+2, and
+       the VP conditions do not include a scrub decode, so a VP taken in S or S+1 flips word k onto
+       the corrupted slot. The report, classed as an error in a log slot, then rolls back, and the
+       restore stream decodes the double error in the new checkpoint and escalates. The interface
+       specification lets an error flagged in the cycle of a VP win, so the expected outcome is a
+       rollback to the previous checkpoint and no reset.
+     - Medium
+     - Needs a design change. Add a scrub decode of a dirty log slot to the VP conditions, as for
+       the journal's open decodes, or keep the select bit of a word whose log slot is under scrub
+       from flipping until the verdict is known.
+     - No test yet. ``make unit-checkpoint`` can inject a double error into a dirty log slot and
+       raise a VP in the two cycles after the scrubber reads it.
+   * - R19
+     - Reviewed architecture change, drain stop in the error-flag cycle and withheld restarts. An
+       escalation is decided at D+2, and the drain handed an AW to the memory port at D+1, so an
+       AWVALID rose after the flag. A second error reported in the cycle of the last restore beat
+       started the beats again while the checkpoint's registered restart still went out, so a core
+       restarted in the middle of a new restore.
+     - High
+     - The drain and the memory port's AW intake stop at D+1 from the OR of the registered reports,
+       before the escalation is decided, and resume in the next cycle after a rollback. A new
+       restore pulse withholds a restart that the checkpoint has already registered, and an abort
+       withholds core 1's pending restart in lockstep. Recomputed: recovery is D+25 in lockstep, and
+       a second report at the last beat ends 22 cycles after its flag, both within 48. Each flag
+       costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R20 and R21
+       come from the review of this change.
+     - ``containment`` passes. ``restore_restart`` passes at the last beat in lockstep on core 1,
+       and its cases on core 0 and in split mode stop at the bench watchdog (see R11). ``make
+       unit-sequencer`` measures the last-beat case. No test yet for an AW in the memory port's
+       register slice at the flag.
+   * - R20
+     - Memory holds AWREADY low. AW a is presented on the memory port and the drain hands AW b to
+       the port's register slice in cycle D-1. In D a load decodes a double error in a validated
+       entry. The stop at D+1 takes nothing new, but when memory raises AWREADY, AW b follows AW a
+       with AWVALID staying high, and its beats follow, so a write that was not presented at the
+       flag issues after it. Also, the interface specification defines the flag as the cycle of
+       detection, while the stop acts one cycle later, so an AW handed to the port in D rises in
+       D+1. The repair outcome reaches the sequencer two cycles after its decode, so after an
+       uncorrectable repair an AWVALID can rise up to two cycles after the flag.
+     - Medium
+     - Needs a design change. On escalation the memory port drops the AW and the W beats that it has
+       not yet presented. The stop is taken from the decoders' double-error outputs (drain,
+       forwarding, repair, restore stream) where timing allows, and the interface specification
+       states the flag cycle of each error source that the containment rule counts from.
+     - No test yet. ``containment`` needs a case with memory holding AWREADY low and two AWs in the
+       memory port at the flag, and one with the flag in the cycle of a drain-to-port AW handshake.
+   * - R21
+     - Split mode, core 0's parity input stuck high from cycle x. Context 0 rolls back once. Every
+       later report reaches the sequencer before the restart, starts the beats again without a new
+       abort and is not counted as a rollback, so context 0 never restarts and never escalates.
+       Every report also stops the drain for its cycle. The documents give one OR of the registered
+       reports, and it has to take both contexts because an escalation of either stops all writes,
+       so ring 1's lane stops in every cycle, ring 1 fills and core 1 waits at AWREADY for good.
+       Split mode should keep core 1 running, and the interface specification says that the drain
+       keeps running during a rollback.
+     - Medium
+     - Needs a design change. Count every restart of the restore and every abort during a restore
+       toward RETRY_LIMIT, so a persistent error escalates after RETRY_LIMIT + 1 restores. Stop the
+       drain in the flag cycle only for reports that can escalate (errors in validated data or
+       state, and rollback reports of a context whose retry count is at the limit or whose trap
+       window is open).
+     - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
+       while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
+   * - R22
+     - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
+       entry passed the parity bit, so a load missed the entry and returned older memory data.
+     - High
+     - One parity bit per entry is replaced by the 7 check bits of a (42,35) Hsiao code over the
+       word address (30), mask (4) and device flag (1). The syndrome is formed in every cycle and
+       any nonzero value is a tag error. In an open entry it rolls back, and in a validated entry it
+       starts the tag repair, which decodes the entry's SRAM word with the (75,67) code against the
+       flop fields and writes back the corrected fields and check bits. An uncorrectable repair
+       decode escalates, and the entry is neither freed nor discarded while its repair is pending.
+       Every odd number of flips and every double flip is detected. Recomputed cost per entry: 46
+       flops instead of 40 (768 more at 128 entries), and about 111 two-input gates for the syndrome
+       and its nonzero test instead of 35 for parity, about 9,700 more gates in all before synthesis
+       shares terms. A distance-3 code with 6 check bits would also detect every double flip, for
+       one flop and about 16 gates less per entry. A double flip in a validated entry now escalates
+       through the repair, also when the drain has already read the entry out. Findings R23 and R24
+       come from the review of this change.
+     - No test yet. ``make campaign`` shards 2 and 3 (seeds 2 and 3) hold the double tag flips that
+       showed the fault. The interface specification and the journal layout still describe the
+       parity bit.
+   * - R23
+     - The ``newer_open`` and ``newer_validated`` flops of an entry mark a newer entry of the same
+       word, and forwarding skips an entry whose ``newer_validated`` is set (modelling rules in the
+       architecture description). Neither the tag code nor the state cross-check covers them. Memory
+       stalls, and word A has two validated entries, E1 with byte 0 = 0x11 and ``newer_validated``
+       set, and the newer E2 with byte 0 = 0x22. A flip clears E1's ``newer_validated``. A load of
+       byte 0 then finds two newest validated entries, for which the documents give no rule. If the
+       select takes E1, the load returns 0x11 and no error is reported. This is the stale-data
+       symptom that R22 is meant to close.
+     - High
+     - Needs a design change. Check at the lookup that the newest-validated candidates of a word are
+       at most one-hot, and treat two candidates as a journal state error, or cover the two flags
+       with a parity bit per entry that is recomputed when the VP flash changes them.
+     - No test yet. ``make unit-journal`` can flip ``newer_validated`` of an older validated entry
+       and check the next load of its word.
+   * - R24
+     - The requirements ask the self-test to exercise the Hsiao checkers and kyupy to find at least
+       95% of their stuck-at faults. R22 adds 128 (42,35) checkers, more than twice the gates of the
+       present 5 journal decoders, 4 checkpoint decoders and the comparator together, and the
+       self-test has no path into them. Counted in the fault list they pull the figure far below
+       95%. Left out, a stuck-at-0 error output disables the tag check of its entry with nothing to
+       show it at startup.
+     - Medium
+     - Needs a design change. With the journal empty in self-test, write a pattern into every tag
+       entry through the tag write path with up to two chosen positions flipped, and capture the AND
+       and the OR of the 128 tag-error flags in a result register. Add one tag checker to ``make
+       selftest-coverage``, counted once per entry, and mask the tag reports while self-test is on.
+     - No test yet. ``make selftest-coverage`` has no tag checker in its fault list.
 
 Runs
 ----
