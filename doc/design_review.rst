@@ -347,9 +347,9 @@ Findings
        costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R20 and R21
        come from the review of this change.
      - ``containment`` passes. ``restore_restart`` passes at the last beat in lockstep on core 1,
-       and its cases on core 0 and in split mode stop at the bench watchdog (see R11). ``make
-       unit-sequencer`` measures the last-beat case. No test yet for an AW in the memory port's
-       register slice at the flag.
+       and its cases on core 0 and in split mode stop at the bench watchdog (see R11).
+       ``make unit-sequencer`` measures the last-beat case. No test yet for an AW in the memory
+       port's register slice at the flag.
    * - R20
      - Memory holds AWREADY low. AW a is presented on the memory port and the drain hands AW b to
        the port's register slice in cycle D-1. In D a load decodes a double error in a validated
@@ -428,8 +428,9 @@ Findings
      - Medium
      - Needs a design change. With the journal empty in self-test, write a pattern into every tag
        entry through the tag write path with up to two chosen positions flipped, and capture the AND
-       and the OR of the 128 tag-error flags in a result register. Add one tag checker to ``make
-       selftest-coverage``, counted once per entry, and mask the tag reports while self-test is on.
+       and the OR of the 128 tag-error flags in a result register. Add one tag checker to
+       ``make selftest-coverage``, counted once per entry, and mask the tag reports while self-test
+       is on.
      - No test yet. ``make selftest-coverage`` has no tag checker in its fault list.
 
 Runs
