@@ -4,7 +4,7 @@ Sioule-RRU design review
 The architecture plan was checked by a review of the plan before design work began. Each finding
 R1 to R14 below names a case that broke the plan, its severity, the change made to the plan or the
 reason for none, and the test or run that covers it. Cases S1 to S5 come from a second review of
-the plan. Rows R15 to R24 come from a review of three later architecture changes (the epoch close
+the plan. Rows R15 to R25 come from a review of three later architecture changes (the epoch close
 after the VP, the drain stop in the error-flag cycle with withheld restarts, and the Hsiao code
 on the journal tags), each of which has a row of its own. Where the RTL does not have the fix
 yet, the row says so.
@@ -281,11 +281,32 @@ Findings
        for the commit rate: the ring's intake pauses 1 or 2 cycles per VP (longer only while the
        bank is busy), which the 4-entry port queue absorbs at one store in four, so a VP still costs
        no stall. A load in the window finds the closing stores in the in-flight table or as open
-       entries, which gives the same bytes. Findings R16 to R18 come from the review of this change.
+       entries, which gives the same bytes. Findings R16 to R19 come from the review of this change.
      - ``make perf`` (0.00% loss in both modes after the change, see `Runs`_). No test yet puts a
        load, a device load, a rollback or an error into the close window, and the protocol models
        section does not say that ``model/srr_pipeline.m`` has the pending validate.
    * - R16
+     - Lockstep. At a VP in cycle t store M of the closing epoch is in the select stage. In t+1 and
+       t+2 its bank serves a drain read and a forwarding read, so M still waits in the write stage
+       in t+2. An error detected in t reaches the sequencer in t+1, and in t+2 the rollback drops
+       the context's stores in the insert pipeline and the in-flight table, as the Recovery
+       section of the interface specification says. M is dropped although its VP has been taken
+       and the restart PC lies past it, so M never reaches memory. The Conditions section of the
+       same document says that a rollback in the close window discards only the next epoch, and
+       the architecture description says only that the journal ignores the discard, not that the
+       squash spares closing stores. Whether a discard in the validate cycle itself counts as
+       arriving while the validate is pending is not stated either. Applied at that edge with
+       the old start, it would drop the closing entries the same way.
+     - High
+     - Needs a design change, or a statement that the RTL already does this. Mark the stores that
+       are in the insert pipeline and the in-flight table at the VP as closing, let the squash
+       drop only unmarked stores, and ignore a discard in the validate cycle too. State both in
+       the architecture description, and align the Recovery section of the interface
+       specification with its Conditions section.
+     - No test yet. A directed test needs a VP with a store held in the write stage by bank
+       traffic and a parity error one cycle after it, with the reference model checking that the
+       store reaches memory.
+   * - R17
      - Split mode, ring 0 empty and the drain idle. Core 0 stores to memory word M in cycle a and
        issues a device load right behind it. M allocates a new entry and is in the select stage at
        a+3, when the device trigger takes the VP. At a+4 M is in the write stage, so the ring count
@@ -303,7 +324,7 @@ Findings
        journal of a context counts as empty only then.
      - No test yet. A directed test needs a normal store and a device load back to back on an empty
        ring, with the memory model checking that the device read follows the store's B.
-   * - R17
+   * - R18
      - RETRY_LIMIT 0. At a VP in cycle t store M is in the write stage, and a drain read holds its
        bank for a cycle, so M lands at the end of t+1 and its entry E is validated at the end of
        t+2. A single tag flip in E becomes visible in t+2, while E is written and not yet validated,
@@ -318,7 +339,7 @@ Findings
        such entries as errors in validated data, and the tag repair may start on them.
      - No test yet. ``make unit-journal`` can place a tag flip and an SRAM flip in an entry that
        lands after the VP.
-   * - R18
+   * - R19
      - The scrubber reads the dirty log slot of word k in cycle S and decodes a double error in S+1
        (timed as the restore streamer). The sequencer sees the registered report only in S+2, and
        the VP conditions do not include a scrub decode, so a VP taken in S or S+1 flips word k onto
@@ -332,7 +353,7 @@ Findings
        from flipping until the verdict is known.
      - No test yet. ``make unit-checkpoint`` can inject a double error into a dirty log slot and
        raise a VP in the two cycles after the scrubber reads it.
-   * - R19
+   * - R20
      - Reviewed architecture change, drain stop in the error-flag cycle and withheld restarts. An
        escalation is decided at D+2, and the drain handed an AW to the memory port at D+1, so an
        AWVALID rose after the flag. A second error reported in the cycle of the last restore beat
@@ -344,13 +365,13 @@ Findings
        restore pulse withholds a restart that the checkpoint has already registered, and an abort
        withholds core 1's pending restart in lockstep. Recomputed: recovery is D+25 in lockstep, and
        a second report at the last beat ends 22 cycles after its flag, both within 48. Each flag
-       costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R20 and R21
+       costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R21 and R22
        come from the review of this change.
      - ``containment`` passes. ``restore_restart`` passes at the last beat in lockstep on core 1,
        and its cases on core 0 and in split mode stop at the bench watchdog (see R11).
        ``make unit-sequencer`` measures the last-beat case. No test yet for an AW in the memory
        port's register slice at the flag.
-   * - R20
+   * - R21
      - Memory holds AWREADY low. AW a is presented on the memory port and the drain hands AW b to
        the port's register slice in cycle D-1. In D a load decodes a double error in a validated
        entry. The stop at D+1 takes nothing new, but when memory raises AWREADY, AW b follows AW a
@@ -366,7 +387,7 @@ Findings
        states the flag cycle of each error source that the containment rule counts from.
      - No test yet. ``containment`` needs a case with memory holding AWREADY low and two AWs in the
        memory port at the flag, and one with the flag in the cycle of a drain-to-port AW handshake.
-   * - R21
+   * - R22
      - Split mode, core 0's parity input stuck high from cycle x. Context 0 rolls back once. Every
        later report reaches the sequencer before the restart, starts the beats again without a new
        abort and is not counted as a rollback, so context 0 never restarts and never escalates.
@@ -383,7 +404,7 @@ Findings
        window is open).
      - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
        while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
-   * - R22
+   * - R23
      - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
        entry passed the parity bit, so a load missed the entry and returned older memory data.
      - High
@@ -398,12 +419,12 @@ Findings
        and its nonzero test instead of 35 for parity, about 9,700 more gates in all before synthesis
        shares terms. A distance-3 code with 6 check bits would also detect every double flip, for
        one flop and about 16 gates less per entry. A double flip in a validated entry now escalates
-       through the repair, also when the drain has already read the entry out. Findings R23 and R24
+       through the repair, also when the drain has already read the entry out. Findings R24 and R25
        come from the review of this change.
      - No test yet. ``make campaign`` shards 2 and 3 (seeds 2 and 3) hold the double tag flips that
        showed the fault. The interface specification and the journal layout still describe the
        parity bit.
-   * - R23
+   * - R24
      - The ``newer_open`` and ``newer_validated`` flops of an entry mark a newer entry of the same
        word, and forwarding skips an entry whose ``newer_validated`` is set (modelling rules in the
        architecture description). Neither the tag code nor the state cross-check covers them. Memory
@@ -411,16 +432,16 @@ Findings
        set, and the newer E2 with byte 0 = 0x22. A flip clears E1's ``newer_validated``. A load of
        byte 0 then finds two newest validated entries, for which the documents give no rule. If the
        select takes E1, the load returns 0x11 and no error is reported. This is the stale-data
-       symptom that R22 is meant to close.
+       symptom that R23 is meant to close.
      - High
      - Needs a design change. Check at the lookup that the newest-validated candidates of a word are
        at most one-hot, and treat two candidates as a journal state error, or cover the two flags
        with a parity bit per entry that is recomputed when the VP flash changes them.
      - No test yet. ``make unit-journal`` can flip ``newer_validated`` of an older validated entry
        and check the next load of its word.
-   * - R24
+   * - R25
      - The requirements ask the self-test to exercise the Hsiao checkers and kyupy to find at least
-       95% of their stuck-at faults. R22 adds 128 (42,35) checkers, more than twice the gates of the
+       95% of their stuck-at faults. R23 adds 128 (42,35) checkers, more than twice the gates of the
        present 5 journal decoders, 4 checkpoint decoders and the comparator together, and the
        self-test has no path into them. Counted in the fault list they pull the figure far below
        95%. Left out, a stuck-at-0 error output disables the tag check of its entry with nothing to
