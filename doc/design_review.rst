@@ -379,14 +379,20 @@ Findings
        flag issues after it. Also, the interface specification defines the flag as the cycle of
        detection, while the stop acts one cycle later, so an AW handed to the port in D rises in
        D+1. The repair outcome reaches the sequencer two cycles after its decode, so after an
-       uncorrectable repair an AWVALID can rise up to two cycles after the flag.
+       uncorrectable repair an AWVALID can rise up to two cycles after the flag. An escalation on
+       a trap or SYSTEM record retired during the abort stops the drain only one cycle after its
+       decision, as the architecture description states, so AWs handed over between the
+       rollback's flag and that cycle also issue after the flag.
      - Medium
      - Needs a design change. On escalation the memory port drops the AW and the W beats that it has
        not yet presented. The stop is taken from the decoders' double-error outputs (drain,
        forwarding, repair, restore stream) where timing allows, and the interface specification
-       states the flag cycle of each error source that the containment rule counts from.
+       states the flag cycle of each error source that the containment rule counts from. While a
+       context aborts, the trap and SYSTEM retirements that the commit interface reports ahead of
+       squash also stop the drain.
      - No test yet. ``containment`` needs a case with memory holding AWREADY low and two AWs in the
-       memory port at the flag, and one with the flag in the cycle of a drain-to-port AW handshake.
+       memory port at the flag, one with the flag in the cycle of a drain-to-port AW handshake, and
+       one with a CSR instruction retired during the abort while the drain has writes to issue.
    * - R22
      - Split mode, core 0's parity input stuck high from cycle x. Context 0 rolls back once. Every
        later report reaches the sequencer before the restart, starts the beats again without a new
