@@ -354,17 +354,19 @@ Findings
      - No test yet. ``make unit-checkpoint`` can inject a double error into a dirty log slot and
        raise a VP in the two cycles after the scrubber reads it.
    * - R20
-     - Reviewed architecture change, drain stop in the error-flag cycle and withheld restarts. An
-       escalation is decided at D+2, and the drain handed an AW to the memory port at D+1, so an
-       AWVALID rose after the flag. A second error reported in the cycle of the last restore beat
-       started the beats again while the checkpoint's registered restart still went out, so a core
-       restarted in the middle of a new restore.
+     - Reviewed architecture change, drain stop in the error-flag cycle and withheld restarts.
+       Without it, an escalation is decided at D+2 while the drain can hand an AW to the memory
+       port at D+1, so an AWVALID rises after the flag. A second error reported in the cycle of
+       the last restore beat starts the beats again while the restart that the checkpoint has
+       registered still goes out, so a core restarts in the middle of a new restore.
      - High
      - The drain and the memory port's AW intake stop at D+1 from the OR of the registered reports,
        before the escalation is decided, and resume in the next cycle after a rollback. A new
        restore pulse withholds a restart that the checkpoint has already registered, and an abort
-       withholds core 1's pending restart in lockstep. Recomputed: recovery is D+25 in lockstep, and
-       a second report at the last beat ends 22 cycles after its flag, both within 48. Each flag
+       withholds core 1's pending restart in lockstep. Recomputed: recovery is D+25 in lockstep. A
+       second report at the last beat ends about 23 cycles after its detection by the restore
+       timing (22 measured). A report in core 0's restart cycle ends at most 26 cycles after its
+       detection, with a core that takes the full 2 cycles to halt. All are within 48. Each flag
        costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R21 and R22
        come from the review of this change.
      - ``containment`` passes. ``restore_restart`` passes at the last beat in lockstep on core 1,
