@@ -429,9 +429,9 @@ Findings
        one flop and about 16 gates less per entry. A double flip in a validated entry now escalates
        through the repair, also when the drain has already read the entry out. Findings R24 and R25
        come from the review of this change.
-     - No test yet. ``make campaign`` shards 2 and 3 (seeds 2 and 3) hold the double tag flips that
-       showed the fault. The interface specification and the journal layout still describe the
-       parity bit.
+     - No test yet. ``make campaign`` injects into the tag flops and has not been run on the
+       change. The interface specification and the journal layout of the architecture description
+       still describe the parity bit.
    * - R24
      - The ``newer_open`` and ``newer_validated`` flops of an entry mark a newer entry of the same
        word, and forwarding skips an entry whose ``newer_validated`` is set (modelling rules in the
