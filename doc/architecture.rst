@@ -673,8 +673,9 @@ Budgets
        measures 22 cycles from that flag to core 1's restart in lockstep and 20 in split mode.
    * - Commit-rate loss
      - Under 2% at interval 256
-     - ``make perf`` measured 0.74% in lockstep and 3.08% in split mode, where most VPs come from
-       the watermark. The split target is not met.
+     - ``make perf`` measured 0.00% in both modes after the epoch close of `Validation points`_,
+       and 0.74% in lockstep and 3.08% in split mode before it, when most split-mode VPs ran into
+       the write hold.
    * - SRAM ports
      - 1 access per bank per cycle
      - As planned, with a rotating four-way arbiter per bank

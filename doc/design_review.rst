@@ -82,7 +82,8 @@ Findings
        INCR burst (``srr_drain_lane.sv``). The target is measured in both modes.
      - ``make unit-drain``: 0.988 beats per cycle in lockstep and 0.995 in split mode, checked
        against 0.9. ``make perf``: loss 0.74% in lockstep, but 3.08% in split mode, where the
-       watermark triggers most VPs. The split target is not met yet.
+       watermark triggers most VPs. After the epoch close change (R15) ``make perf`` measured
+       0.00% in both modes (see `Runs`_).
    * - R6
      - An upset in core 0's load address makes it read A' while core 1 asks for A. Core 1
        receives core 0's data, both commit the same wrong value, and nothing mismatches. A
