@@ -404,7 +404,8 @@ Findings
        reports, and it has to take both contexts because an escalation of either stops all writes,
        so ring 1's lane stops in every cycle, ring 1 fills and core 1 waits at AWREADY for good.
        Split mode should keep core 1 running, and the interface specification says that the drain
-       keeps running during a rollback.
+       keeps running during a rollback. In lockstep the same input leaves the block restoring
+       with no escalation.
      - Medium
      - Needs a design change. Count every restart of the restore and every abort during a restore
        toward RETRY_LIMIT, so a persistent error escalates after RETRY_LIMIT + 1 restores. Stop the
