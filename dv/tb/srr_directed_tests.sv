@@ -2092,10 +2092,10 @@ module srr_directed_tests;
       srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
       if (escalated) begin
         srr_tb_top.u_tests.note($sformatf(
-                                "%s: reset request in cycle %0d, %0d cycles after the upset",
+                                "%s: reset request seen by cycle %0d, %0d cycles after the upset",
                                 what,
-                                containment_flag,
-                                containment_flag - inject_cycle
+                                srr_tb_top.cycle,
+                                srr_tb_top.cycle - inject_cycle
                                 ));
         check_contained(what);
         check_escalated(what, JournalDoubleCause);
@@ -2163,6 +2163,11 @@ module srr_directed_tests;
           waited++;
           if (!race) begin
             pick_unread_entry(ctx, 0, index, slot, address);
+
+            // The block may still be validating the entries of a VP in its close window
+            if (slot >= 0 && !srr_tb_top.u_sites.entry_validated(slot)) begin
+              slot = -1;
+            end
           end else if (srr_tb_top.u_mem.b_queue.size() != 0 && !srr_tb_top.u_mem.b_valid_q &&
                        srr_tb_top.u_mem.b_queue[0].due <= srr_tb_top.u_mem.cycle &&
                        srr_tb_top.u_model.txn_q.size() != 0 &&
@@ -2195,11 +2200,14 @@ module srr_directed_tests;
         srr_tb_top.u_sites.flip_tag_address(32'(slot), 32'(2 + round));
         flip_cycle = srr_tb_top.cycle;
         srr_tb_top.u_tests.note($sformatf(
-                                "%s: tag address bit %0d of entry %0d (%08x) flipped in cycle %0d",
+                                "%s: tag address bit %0d of entry %0d (%08x, validated %0d) flipped in cycle %0d",
                                 what,
                                 2 + round,
                                 slot,
                                 address,
+                                srr_tb_top.u_sites.entry_validated(
+                                    slot
+                                ),
                                 flip_cycle
                                 ));
 
@@ -2424,7 +2432,13 @@ module srr_directed_tests;
           offset == 1 ? "" : "s"
       );
       begin_case(what);
-      srr_tb_top.u_tests.prepare(mode, "t_sources", "t_sources", 256);
+      // A split-mode epoch closed by a CSR write of t_sources holds one store, which reaches the
+      // journal 2 cycles after the VP, so split mode runs epochs of several stores instead
+      if (mode == MODE_SPLIT) begin
+        srr_tb_top.u_tests.prepare(mode, "t_repair", "t_repair", 16);
+      end else begin
+        srr_tb_top.u_tests.prepare(mode, "t_sources", "t_sources", 256);
+      end
 
       // Validated entries stay for the loads behind them
       srr_tb_top.u_mem.set_write_latency(200);
@@ -2464,8 +2478,15 @@ module srr_directed_tests;
           repeat (offset - 1) @(negedge srr_tb_top.clk);
           slot = -1;
           entry_index = -1;
-          foreach (srr_tb_top.u_model.journal[ctx][index]) begin
-            if (slot < 0 && srr_tb_top.u_model.journal[ctx][index].serial == closing[$]) begin
+          for (int index = srr_tb_top.u_model.journal[ctx].size() - 1; index >= 0; index--) begin
+            bit closing_entry;
+            closing_entry = 1'b0;
+            foreach (closing[item]) begin
+              if (closing[item] == srr_tb_top.u_model.journal[ctx][index].serial) begin
+                closing_entry = 1'b1;
+              end
+            end
+            if (slot < 0 && closing_entry) begin
               entry_index = index;
               address = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
               position = int'(srr_tb_top.u_model.journal[ctx][index].position);
