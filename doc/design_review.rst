@@ -182,8 +182,8 @@ Findings
        ``vp_error`` passes: a parity error flagged in the cycle of a VP seen in a reference run
        of the same seed takes no VP and one discard, and the cores restart at the previous VP's
        PC. ``restore_restart`` passes at the last beat (15 cycles after beat 0) since the
-       beats start again there and the checkpoint withholds the registered restart; its cases
-       on core 0 and in split mode stop at the bench watchdog. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
+       beats start again there and the checkpoint withholds the registered restart, and so do
+       its cases on core 0 and in split mode. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
        mode, from the latest flag to the last restart.
    * - R12
      - Counting all features of the plan gives about 16,500 flops, and sg13g2 has no enable
@@ -546,10 +546,11 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
      - Pass. Every side effect of the peripheral happens once, and the device writes stay in
        order with the memory writes around them.
    * - ``restore_restart``
-     - The lockstep cases on core 1 at 2, 9, 15 (last beat) and 16 cycles after beat 0 pass,
-       with 22, 22, 22 and 24 cycles from the latest flag to the last restart. The bench
-       watchdog (2,000,000 cycles) then expires in the fifth case, so the cases on core 0 and in
-       split mode have not run to completion. Listed as a known failure.
+     - Pass. Every case now runs ``matmul`` (``list`` on core 1 in split mode) instead of
+       ``sort``, so the seven cases take about 810,000 cycles. The lockstep cases on core 1 at
+       2, 9, 15 (last beat) and 16 cycles after beat 0 take 22, 22, 22 and 24 cycles from the
+       latest flag to the last restart, core 0 at 15 cycles takes 22, and the split cases at 2
+       and 15 cycles take 20.
    * - ``device_second_store``
      - Hangs until the bench watchdog. Listed as a known failure, not yet analysed.
    * - ``drain_device_pending``
@@ -561,8 +562,9 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        the model gave a burst of ring 1 to ring 0 when both rings held the same words. The model
        now prefers a ring whose validated entries cover the whole burst.
    * - ``split_rollback_drain``
-     - Fails its check that the other ring drains a write during each recovery in 2 of 5
-       recoveries per direction. Every recovery restarted within 48 cycles and the other
-       context was not disturbed. Listed as a known failure; the check may be wrong.
+     - Pass. The check of a drained write now applies only when the reference model holds
+       validated entries of the other ring at the flag, and counts AW handshakes in that ring's
+       program window. In both directions 3 of 5 recoveries had 17 to 51 such entries and
+       drained 4 or 5 writes; the 2 that failed before had none.
 
 ``make pnr`` has not been run for this table.

@@ -177,7 +177,6 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
-| `restore_restart` | failing test | The four lockstep cases on core 1 pass (22 to 24 cycles to the last restart), then the bench watchdog of 2,000,000 cycles expires in the fifth case, because every case runs `sort` to its end; the last three cases have not run to completion |
 | `device_second_store` | failing test | The run hangs until the bench watchdog: two device stores to one word in one epoch, with a rollback while the second is held at the port, never complete. Not yet analysed |
 | `drain_device_pending` | failing test | Core 1 receives a B response with no write accepted (lockstep, drain request with a device load pending), then the run hangs until the watchdog. Not yet analysed |
 | `containment_ecc` | failing test | Split mode with memory holding AWREADY low across the escalation that a double error in a validated entry causes: a new AW follows the held one back to back after the flag, and the W beats of one write reach memory with no AW. The lockstep variant and both variants with random backpressure pass |
