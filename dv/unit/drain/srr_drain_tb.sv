@@ -77,7 +77,11 @@ module srr_drain_tb;
   logic                                      aw_handshake_prev;
   logic                                      stop_prev;
   logic                                      mem_aw_valid_prev;
+  logic                                      mem_aw_handshake_prev;
+  logic                                      mem_aw_new;
   int unsigned                               mem_aw_count;
+  int unsigned                               mem_aw_new_count;
+  int unsigned                               mem_w_count;
   int unsigned                               mem_w_last_count;
   srr_addr_t                                 read_expected_q     [          $];
 
@@ -298,11 +302,16 @@ module srr_drain_tb;
         end
       end
 
-      // No AWVALID rises toward memory after a stop cycle
-      if (mem_req.aw_valid && !mem_aw_valid_prev && stop_prev) begin
-        fail($sformatf("AWVALID to %h rises on the memory port after the stop", mem_req.aw.addr));
+      // No new AW is presented to memory after a stop cycle, whether AWVALID rises or stays high
+      // behind an accepted one
+      mem_aw_new = mem_req.aw_valid && (!mem_aw_valid_prev || mem_aw_handshake_prev);
+      if (mem_aw_new && stop_prev) begin
+        fail($sformatf("new AW to %h presented on the memory port after the stop", mem_req.aw.addr
+             ));
       end
+      if (mem_aw_new) mem_aw_new_count++;
       if (mem_req.aw_valid && mem_rsp.aw_ready) mem_aw_count++;
+      if (mem_req.w_valid && mem_rsp.w_ready) mem_w_count++;
       if (mem_req.w_valid && mem_rsp.w_ready && mem_req.w.last) mem_w_last_count++;
 
       // A new AW must not rise after a stop or an uncorrectable beat
@@ -327,6 +336,7 @@ module srr_drain_tb;
     aw_handshake_prev <= rst_n && aw_valid && aw_ready;
     stop_prev         <= stop;
     mem_aw_valid_prev <= rst_n && mem_req.aw_valid;
+    mem_aw_handshake_prev <= rst_n && mem_req.aw_valid && mem_rsp.aw_ready;
   end
 
   // Reset every model together with the block
@@ -361,6 +371,7 @@ module srr_drain_tb;
     u_memory.slverr_end  = '0;
     u_memory.decerr_base = '0;
     u_memory.decerr_end  = '0;
+    u_memory.aw_block    = 1'b0;
     reset_all(4);
     u_memory.clear_statistics();
     tests_run++;
@@ -662,6 +673,82 @@ module srr_drain_tb;
     end
   endtask
 
+  // An escalation stop while memory holds AWREADY low and the port's register slice holds a second
+  // AW behind the presented one: only the presented AW and its beats reach memory
+  task automatic test_stop_skid(srr_mode_e mode);
+    for (int release_delay = 0; release_delay < 4; release_delay++) begin
+      string       name;
+      int unsigned waited;
+      int unsigned aw_before;
+      int unsigned new_before;
+      int unsigned w_before;
+      int unsigned beats_presented;
+      name = $sformatf("stop_skid_%s_%0d", mode.name(), release_delay);
+      begin_test(name, mode, 100, 100, 20, 8);
+      fork
+        produce(0, 48, 4, 0, 8, 0, -1);
+        begin
+          // Fill the slice behind an AW that memory does not take
+          repeat (30) @(negedge clk);
+          u_memory.aw_block = 1'b1;
+          waited = 0;
+          while (!(u_mem_port.u_aw_skid.skid_valid_q && mem_req.aw_valid) && waited < 2000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 2000) begin
+            fail("the memory port's AW slice never filled");
+          end
+          repeat (2) @(negedge clk);
+
+          // Raise the escalation stop and keep it, then let memory take AWs again
+          beats_presented = int'(mem_req.aw.len) + 1;
+          aw_before = mem_aw_count;
+          new_before = mem_aw_new_count;
+          w_before = mem_w_count;
+          stop = 1'b1;
+          repeat (release_delay) @(negedge clk);
+          u_memory.aw_block = 1'b0;
+          repeat (300) @(negedge clk);
+          if (mem_aw_new_count != new_before) begin
+            fail($sformatf("%0d AWs presented after the stop", mem_aw_new_count - new_before));
+          end
+          if (mem_aw_count != aw_before + 1) begin
+            fail($sformatf("%0d AWs taken by memory after the stop, expected the presented one",
+                           mem_aw_count - aw_before));
+          end
+          if (!u_memory.write_side_idle() || mem_req.w_valid || mem_req.aw_valid) begin
+            fail("the write channels are not idle after the stop");
+          end
+          if (mem_aw_count != mem_w_last_count) begin
+            fail($sformatf("%0d AWs and %0d last W beats", mem_aw_count, mem_w_last_count));
+          end
+          $display("[%0d] drain_tb: %0d beats after the stop, %0d presented with the AW", cycle,
+                   mem_w_count - w_before, beats_presented);
+        end
+      join
+      end_test(name);
+    end
+
+    // A one-cycle stop with the slice full: the held AW follows and everything drains
+    begin_test($sformatf("stop_skid_resume_%s", mode.name()), mode, 100, 100, 20, 8);
+    fork
+      produce(0, 48, 4, 0, 8, 0, -1);
+      begin
+        repeat (30) @(negedge clk);
+        u_memory.aw_block = 1'b1;
+        while (!(u_mem_port.u_aw_skid.skid_valid_q && mem_req.aw_valid)) @(negedge clk);
+        repeat (2) @(negedge clk);
+        stop = 1'b1;
+        u_memory.aw_block = 1'b0;
+        @(negedge clk);
+        stop = 1'b0;
+      end
+    join
+    wait_drained();
+    end_test($sformatf("stop_skid_resume_%s", mode.name()));
+  endtask
+
   task automatic test_write_errors(srr_mode_e mode);
     string name;
     name = (mode == MODE_LOCKSTEP) ? "write_errors_lockstep" : "write_errors_split";
@@ -944,6 +1031,8 @@ module srr_drain_tb;
     test_random(MODE_SPLIT, 1000);
     test_stop();
     test_stop_flag();
+    test_stop_skid(MODE_LOCKSTEP);
+    test_stop_skid(MODE_SPLIT);
     test_write_errors(MODE_LOCKSTEP);
     test_write_errors(MODE_SPLIT);
     test_corrected(MODE_LOCKSTEP);

@@ -61,6 +61,9 @@ module srr_drain_tb_memory
   srr_addr_t   decerr_base;
   srr_addr_t   decerr_end;
 
+  // AWREADY held low while set
+  logic        aw_block;
+
   // Statistics
   int unsigned beats_written;
   int unsigned transactions;
@@ -75,6 +78,7 @@ module srr_drain_tb_memory
     slverr_end  = '0;
     decerr_base = '0;
     decerr_end  = '0;
+    aw_block    = 1'b0;
     errors      = 0;
   end
 
@@ -99,6 +103,11 @@ module srr_drain_tb_memory
 
   function automatic int unsigned next_order(int unsigned ring);
     return (expected_q[ring].size() == 0) ? pushed[ring] : expected_q[ring][0].order;
+  endfunction
+
+  // No AW, W beat or B left in the write channels
+  function automatic bit write_side_idle();
+    return aw_q.size() == 0 && w_q.size() == 0 && outstanding == 0 && !rsp_o.b_valid;
   endfunction
 
   function automatic void clear_statistics();
@@ -273,7 +282,7 @@ module srr_drain_tb_memory
       // Drive the next cycle
       rsp_o.aw_ready <= ($urandom_range(
           99
-      ) < ready_percent_i) && (outstanding < outstanding_limit_i);
+      ) < ready_percent_i) && (outstanding < outstanding_limit_i) && !aw_block;
       rsp_o.w_ready <= $urandom_range(99) < ready_percent_i;
       rsp_o.ar_ready <= $urandom_range(99) < ready_percent_i;
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
