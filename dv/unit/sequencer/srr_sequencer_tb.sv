@@ -343,6 +343,24 @@ module srr_sequencer_tb;
   end
 
 
+  // The drain stop is high in the cycle before the reset request rises, in which the escalation
+  // is decided, and in every cycle after it
+  logic reset_request_prev;
+  logic drain_stop_prev;
+
+  always @(posedge clk) begin
+    if (rst_n && reset_request && !reset_request_prev && !drain_stop_prev) begin
+      failed++;
+      $display("FAIL at cycle %0d: escalation decided without the drain stop", cycle);
+    end
+    if (rst_n && reset_request && !drain_stop) begin
+      failed++;
+      $display("FAIL at cycle %0d: drain stop low after the escalation", cycle);
+    end
+    reset_request_prev <= rst_n && reset_request;
+    drain_stop_prev <= rst_n && drain_stop;
+  end
+
   // Drop a port's device-store flag with its VP, as the core port does
   always @(posedge clk) begin
     for (int core = 0; core < NumCores; core++) begin
@@ -947,6 +965,42 @@ module srr_sequencer_tb;
     check(restores == restore_count[0], "restore count unchanged");
   endtask
 
+  // A double error in a checkpoint slot, found by the scrubber or in the restore stream, stops the
+  // drain in the cycle of its report
+  task automatic test_checkpoint_double(input bit split, input bit restoring);
+    int ctx;
+    ctx = split ? 1 : 0;
+    $display("test: checkpoint double error, %s, %s", split ? "split" : "lockstep",
+             restoring ? "restore stream" : "scrubber");
+    reset_block();
+    start_cores(split);
+    commit_enable = split ? 2'b10 : 2'b11;
+    wait_cycles(5);
+    if (restoring) begin
+      flag_error(ctx, ERR_PARITY, 1'b0, 1'b0);
+      wait_state(ctx, CTX_RESTORING, 30, "restore before the stream error");
+      wait_cycles(4);
+    end
+    @(negedge clk);
+    checkpoint_error[ctx] = '{
+        valid: 1'b1,
+        cause: ERR_CHECKPOINT_ECC,
+        validated: 1'b1,
+        uncorrectable: 1'b1,
+        addr: 32'h2c,
+        syndrome: 8'h33
+    };
+    #1;
+    check(drain_stop && !reset_request, "drain stopped in the cycle of the checkpoint report");
+    @(negedge clk);
+    checkpoint_error[ctx] = '0;
+    #1;
+    check(escalated && reset_request && drain_stop, "checkpoint double error escalates");
+    commit_enable = '0;
+    wait_cycles(20);
+    check(drain_stop && reset_request, "drain stop and reset request held");
+  endtask
+
   // In lockstep a SYSTEM record still in the stagger line belongs to the open epoch
   task automatic test_system_stagger();
     logic [31:0] data;
@@ -1176,6 +1230,12 @@ module srr_sequencer_tb;
     if (test_name == "all" || test_name == "system_late") test_system_late();
     if (test_name == "all" || test_name == "system_stagger") test_system_stagger();
     if (test_name == "all" || test_name == "system_split") test_system_split();
+    if (test_name == "all" || test_name == "checkpoint_double") begin
+      test_checkpoint_double(1'b0, 1'b0);
+      test_checkpoint_double(1'b0, 1'b1);
+      test_checkpoint_double(1'b1, 1'b0);
+      test_checkpoint_double(1'b1, 1'b1);
+    end
     if (test_name == "all" || test_name == "drain") test_drain();
     if (test_name == "all" || test_name == "split") test_split();
     if (test_name == "all" || test_name == "corrected") test_corrected();
