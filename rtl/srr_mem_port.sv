@@ -25,8 +25,23 @@ module srr_mem_port
     input  srr_axi_rsp_t mem_axi_rsp_i
 );
 
-  logic aw_skid_valid;
-  logic aw_skid_ready;
+  // Beats owed to AWs on or past the port, signed because a presented AW's beats can go first
+  localparam int unsigned OwedWidth = $clog2((DrainOutstanding + 1) * DrainBurstMax + 1) + 1;
+
+  logic                        aw_skid_valid;
+  logic                        aw_skid_ready;
+  logic                        aw_slice_valid;
+  logic                        aw_slice_ready;
+  logic                        aw_block_q;
+  logic                        aw_handshake;
+  logic                        w_slice_valid;
+  logic                        w_slice_ready;
+  logic                        w_allowed;
+  logic                        w_handshake;
+  logic signed [OwedWidth-1:0] aw_beats_presented;
+  logic signed [OwedWidth-1:0] aw_beats_taken;
+  logic signed [OwedWidth-1:0] w_owed_q;
+  logic signed [OwedWidth-1:0] w_available;
 
   // Hold the drain's AW outside the port while stopped. The stop rises in the cycle of the error
   // flag, and an AW taken in that cycle would reach memory in the next one.
@@ -42,10 +57,24 @@ module srr_mem_port
       .in_valid_i (aw_skid_valid),
       .in_data_i  (drain_mem_aw_i),
       .in_ready_o (aw_skid_ready),
-      .out_valid_o(mem_axi_req_o.aw_valid),
+      .out_valid_o(aw_slice_valid),
       .out_data_o (mem_axi_req_o.aw),
-      .out_ready_i(mem_axi_rsp_i.aw_ready)
+      .out_ready_i(aw_slice_ready)
   );
+
+  // Present no AW behind one that memory takes in or after a stop cycle. The slice's second
+  // entry would otherwise follow it with AWVALID still high, a new write after the flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_block_q <= 1'b0;
+    end else begin
+      aw_block_q <= seq_mem_stop_i && (aw_block_q || !mem_axi_req_o.aw_valid || aw_handshake);
+    end
+  end
+
+  assign mem_axi_req_o.aw_valid = aw_slice_valid && !aw_block_q;
+  assign aw_slice_ready = mem_axi_rsp_i.aw_ready && !aw_block_q;
+  assign aw_handshake = mem_axi_req_o.aw_valid && mem_axi_rsp_i.aw_ready;
 
   // Write data
   srr_mem_port_skid #(
@@ -56,10 +85,30 @@ module srr_mem_port
       .in_valid_i (drain_mem_w_valid_i),
       .in_data_i  (drain_mem_w_i),
       .in_ready_o (mem_drain_w_ready_o),
-      .out_valid_o(mem_axi_req_o.w_valid),
+      .out_valid_o(w_slice_valid),
       .out_data_o (mem_axi_req_o.w),
-      .out_ready_i(mem_axi_rsp_i.w_ready)
+      .out_ready_i(w_slice_ready)
   );
+
+  // Count the beats owed to AWs that memory has taken
+  assign aw_beats_presented = mem_axi_req_o.aw_valid ? OwedWidth'(mem_axi_req_o.aw.len) + 1 : '0;
+  assign aw_beats_taken = aw_handshake ? aw_beats_presented : '0;
+  assign w_handshake = mem_axi_req_o.w_valid && mem_axi_rsp_i.w_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_owed_q <= '0;
+    end else if (aw_handshake || w_handshake) begin
+      w_owed_q <= w_owed_q + aw_beats_taken - OwedWidth'(w_handshake);
+    end
+  end
+
+  // Send a beat only for an AW presented or taken, so that the beats of an AW held back by a stop
+  // never reach memory without their AW
+  assign w_available = w_owed_q + aw_beats_presented;
+  assign w_allowed = w_available > 0;
+  assign mem_axi_req_o.w_valid = w_slice_valid && w_allowed;
+  assign w_slice_ready = mem_axi_rsp_i.w_ready && w_allowed;
 
   // Write response, every B belongs to the drain
   srr_mem_port_skid #(

@@ -376,8 +376,10 @@ module srr_sequencer
   assign seq_port_squash_o = port_squash_q;
   assign seq_forward_squash_o = forward_squash_q;
   // Stop the drain in the cycle of every error flag, before the escalation is decided, so that
-  // no AW reaches memory after the flag. A rollback costs the drain one cycle.
-  assign seq_drain_stop_o = escalated_q || |error_any;
+  // no AW reaches memory after the flag. A rollback costs the drain one cycle. A trap or SYSTEM
+  // record retired during an abort escalates with no report of its own, so its request stops the
+  // drain as well.
+  assign seq_drain_stop_o = escalated_q || |error_any || |escalate_request;
   assign seq_reset_request_o = escalated_q;
   assign seq_apb_escalated_o = escalated_q;
   assign seq_apb_drained_o = drained_q;

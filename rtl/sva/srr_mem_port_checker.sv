@@ -37,6 +37,17 @@ module srr_mem_port_checker
   logic [NumChannels-1:0]      handshake_out;
   logic [NumChannels-1:0][2:0] held_q;
 
+  // Running beat counts wrap, and only their difference is compared
+  localparam int unsigned BeatWidth = 16;
+
+  logic                        aw_new;
+  logic                        aw_valid_q;
+  logic                        aw_handshake_q;
+  logic signed [BeatWidth-1:0] aw_beats;
+  logic        [BeatWidth-1:0] aw_beats_taken_q;
+  logic        [BeatWidth-1:0] w_beats_taken_q;
+  logic signed [BeatWidth-1:0] w_beats_ahead;
+
   property stable_until_ready(valid, ready, payload);
     @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
         payload
@@ -107,9 +118,45 @@ module srr_mem_port_checker
   assert_forward_r_stable :
   assert property (stable_until_ready(forward_r_valid_i, forward_r_ready_i, forward_r_i));
 
-  // No AWVALID rises toward memory once the stop is high
-  assert_no_aw_rise_after_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |=> !$rose(mem_req_i.aw_valid));
+  // No AW is presented to memory after a stop cycle, neither by a rising AWVALID nor behind an AW
+  // that memory takes with AWVALID staying high
+  assign aw_new = mem_req_i.aw_valid && (!aw_valid_q || aw_handshake_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_handshake_q <= 1'b0;
+    end else begin
+      aw_valid_q <= mem_req_i.aw_valid;
+      aw_handshake_q <= handshake_out[ChannelAw];
+    end
+  end
+
+  assert_no_aw_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |=> !aw_new);
+
+  // Memory gets no W beat beyond the beats of the AWs presented to it
+  assign aw_beats = mem_req_i.aw_valid ? BeatWidth'(mem_req_i.aw.len) + BeatWidth'(1) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_beats_taken_q <= '0;
+      w_beats_taken_q  <= '0;
+    end else begin
+      if (handshake_out[ChannelAw]) begin
+        aw_beats_taken_q <= aw_beats_taken_q + aw_beats;
+      end
+      if (handshake_out[ChannelW]) begin
+        w_beats_taken_q <= w_beats_taken_q + BeatWidth'(1);
+      end
+    end
+  end
+
+  assign w_beats_ahead = w_beats_taken_q - aw_beats_taken_q;
+
+  assert_w_behind_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake_out[ChannelW] |-> w_beats_ahead < aw_beats);
 
   // Nothing is accepted while in reset
   assert_ready_low_in_reset :

@@ -5,6 +5,7 @@ bind srr_sequencer srr_sequencer_checker u_sequencer_checker (
     .rst_ni          (rst_ni),
     .mode_i          (cfg_i.mode),
     .escalated_i     (escalated_q),
+    .drain_stop_i    (seq_drain_stop_o),
     .vp_i            (vp),
     .error_i         (error_any),
     .rollback_error_i(error_rollback),

@@ -9,6 +9,7 @@ module srr_sequencer_checker
     input logic                        rst_ni,
     input srr_mode_e                   mode_i,
     input logic                        escalated_i,
+    input logic                        drain_stop_i,
     input logic      [NumContexts-1:0] vp_i,
     input logic      [NumContexts-1:0] error_i,
     input logic      [NumContexts-1:0] rollback_error_i,
@@ -173,5 +174,13 @@ module srr_sequencer_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       core_restart_i[core] |-> !core_abort_i[core] && !core_halt_i[core]);
   end
+
+  // The drain stops in the cycle in which an escalation is decided and stays stopped
+  assert_drain_stop_at_escalation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !escalated_i && !drain_stop_i |=> !escalated_i);
+
+  assert_drain_stop_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) escalated_i |-> drain_stop_i);
 
 endmodule

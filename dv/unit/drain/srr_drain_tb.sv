@@ -42,7 +42,7 @@ module srr_drain_tb;
   int unsigned                               held_frees;
   logic              [ NumContexts-1:0]      idle;
   srr_error_t        [ NumContexts-1:0]      drain_error;
-  int unsigned                               completed           [NumContexts];
+  int unsigned                               completed             [NumContexts];
 
   logic                                      aw_valid;
   srr_axi_ax_t                               aw;
@@ -63,7 +63,7 @@ module srr_drain_tb;
   srr_axi_rsp_t                              mem_rsp;
 
   // Expected error reports
-  int unsigned                               single_expected     [ srr_addr_t];
+  int unsigned                               single_expected       [ srr_addr_t];
   int unsigned                               singles_reported;
   logic                                      double_expected;
   srr_addr_t                                 double_addr;
@@ -83,7 +83,7 @@ module srr_drain_tb;
   int unsigned                               mem_aw_new_count;
   int unsigned                               mem_w_count;
   int unsigned                               mem_w_last_count;
-  srr_addr_t                                 read_expected_q     [          $];
+  srr_addr_t                                 read_expected_q       [          $];
 
   initial begin
     clk = 1'b0;
@@ -332,10 +332,10 @@ module srr_drain_tb;
         double_decode_cycle = cycle;
       end
     end
-    aw_valid_prev     <= rst_n && aw_valid;
-    aw_handshake_prev <= rst_n && aw_valid && aw_ready;
-    stop_prev         <= stop;
-    mem_aw_valid_prev <= rst_n && mem_req.aw_valid;
+    aw_valid_prev         <= rst_n && aw_valid;
+    aw_handshake_prev     <= rst_n && aw_valid && aw_ready;
+    stop_prev             <= stop;
+    mem_aw_valid_prev     <= rst_n && mem_req.aw_valid;
     mem_aw_handshake_prev <= rst_n && mem_req.aw_valid && mem_rsp.aw_ready;
   end
 
@@ -372,6 +372,7 @@ module srr_drain_tb;
     u_memory.decerr_base = '0;
     u_memory.decerr_end  = '0;
     u_memory.aw_block    = 1'b0;
+    u_memory.w_block     = 1'b0;
     reset_all(4);
     u_memory.clear_statistics();
     tests_run++;
@@ -674,7 +675,8 @@ module srr_drain_tb;
   endtask
 
   // An escalation stop while memory holds AWREADY low and the port's register slice holds a second
-  // AW behind the presented one: only the presented AW and its beats reach memory
+  // AW behind the presented one: only the presented AW and its beats reach memory. From a delay
+  // of 2 on, WREADY is held low as well, so that the presented AW's beats follow the stop.
   task automatic test_stop_skid(srr_mode_e mode);
     for (int release_delay = 0; release_delay < 4; release_delay++) begin
       string       name;
@@ -691,6 +693,7 @@ module srr_drain_tb;
           // Fill the slice behind an AW that memory does not take
           repeat (30) @(negedge clk);
           u_memory.aw_block = 1'b1;
+          u_memory.w_block = release_delay >= 2;
           waited = 0;
           while (!(u_mem_port.u_aw_skid.skid_valid_q && mem_req.aw_valid) && waited < 2000) begin
             @(negedge clk);
@@ -709,13 +712,16 @@ module srr_drain_tb;
           stop = 1'b1;
           repeat (release_delay) @(negedge clk);
           u_memory.aw_block = 1'b0;
+          u_memory.w_block  = 1'b0;
           repeat (300) @(negedge clk);
           if (mem_aw_new_count != new_before) begin
             fail($sformatf("%0d AWs presented after the stop", mem_aw_new_count - new_before));
           end
           if (mem_aw_count != aw_before + 1) begin
-            fail($sformatf("%0d AWs taken by memory after the stop, expected the presented one",
-                           mem_aw_count - aw_before));
+            fail($sformatf(
+                 "%0d AWs taken by memory after the stop, expected the presented one",
+                 mem_aw_count - aw_before
+                 ));
           end
           if (!u_memory.write_side_idle() || mem_req.w_valid || mem_req.aw_valid) begin
             fail("the write channels are not idle after the stop");

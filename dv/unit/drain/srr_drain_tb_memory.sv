@@ -61,8 +61,9 @@ module srr_drain_tb_memory
   srr_addr_t   decerr_base;
   srr_addr_t   decerr_end;
 
-  // AWREADY held low while set
+  // AWREADY or WREADY held low while set
   logic        aw_block;
+  logic        w_block;
 
   // Statistics
   int unsigned beats_written;
@@ -79,6 +80,7 @@ module srr_drain_tb_memory
     decerr_base = '0;
     decerr_end  = '0;
     aw_block    = 1'b0;
+    w_block     = 1'b0;
     errors      = 0;
   end
 
@@ -283,7 +285,7 @@ module srr_drain_tb_memory
       rsp_o.aw_ready <= ($urandom_range(
           99
       ) < ready_percent_i) && (outstanding < outstanding_limit_i) && !aw_block;
-      rsp_o.w_ready <= $urandom_range(99) < ready_percent_i;
+      rsp_o.w_ready <= ($urandom_range(99) < ready_percent_i) && !w_block;
       rsp_o.ar_ready <= $urandom_range(99) < ready_percent_i;
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
         if (b_q.size() != 0 && b_q[0].due <= cycle && $urandom_range(99) < ready_percent_i) begin
