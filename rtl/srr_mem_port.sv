@@ -25,23 +25,25 @@ module srr_mem_port
     input  srr_axi_rsp_t mem_axi_rsp_i
 );
 
-  // Beats owed to AWs on or past the port, signed because a presented AW's beats can go first
-  localparam int unsigned OwedWidth = $clog2((DrainOutstanding + 1) * DrainBurstMax + 1) + 1;
+  // Beats of presented AWs not yet sent, at most the outstanding writes and the one presented
+  localparam int unsigned CreditWidth = $clog2((DrainOutstanding + 1) * DrainBurstMax + 1);
 
-  logic                        aw_skid_valid;
-  logic                        aw_skid_ready;
-  logic                        aw_slice_valid;
-  logic                        aw_slice_ready;
-  logic                        aw_block_q;
-  logic                        aw_handshake;
-  logic                        w_slice_valid;
-  logic                        w_slice_ready;
-  logic                        w_allowed;
-  logic                        w_handshake;
-  logic signed [OwedWidth-1:0] aw_beats_presented;
-  logic signed [OwedWidth-1:0] aw_beats_taken;
-  logic signed [OwedWidth-1:0] w_owed_q;
-  logic signed [OwedWidth-1:0] w_available;
+  logic                   aw_skid_valid;
+  logic                   aw_skid_ready;
+  logic                   aw_slice_valid;
+  logic                   aw_slice_ready;
+  logic                   aw_block_q;
+  logic                   aw_handshake;
+  logic                   aw_valid_q;
+  logic                   aw_handshake_q;
+  logic                   aw_new;
+  logic                   w_slice_valid;
+  logic                   w_slice_ready;
+  logic                   w_handshake;
+  logic [CreditWidth-1:0] aw_new_beats;
+  logic [CreditWidth-1:0] w_credit_q;
+  logic [CreditWidth-1:0] w_credit_d;
+  logic                   w_allowed_q;
 
   // Hold the drain's AW outside the port while stopped. The stop rises in the cycle of the error
   // flag, and an AW taken in that cycle would reach memory in the next one.
@@ -90,25 +92,36 @@ module srr_mem_port
       .out_ready_i(w_slice_ready)
   );
 
-  // Count the beats owed to AWs that memory has taken
-  assign aw_beats_presented = mem_axi_req_o.aw_valid ? OwedWidth'(mem_axi_req_o.aw.len) + 1 : '0;
-  assign aw_beats_taken = aw_handshake ? aw_beats_presented : '0;
-  assign w_handshake = mem_axi_req_o.w_valid && mem_axi_rsp_i.w_ready;
-
+  // Count the beats of every AW presented to memory
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_owed_q <= '0;
-    end else if (aw_handshake || w_handshake) begin
-      w_owed_q <= w_owed_q + aw_beats_taken - OwedWidth'(w_handshake);
+      aw_valid_q <= 1'b0;
+      aw_handshake_q <= 1'b0;
+    end else begin
+      aw_valid_q <= mem_axi_req_o.aw_valid;
+      aw_handshake_q <= aw_handshake;
     end
   end
 
-  // Send a beat only for an AW presented or taken, so that the beats of an AW held back by a stop
-  // never reach memory without their AW
-  assign w_available = w_owed_q + aw_beats_presented;
-  assign w_allowed = w_available > 0;
-  assign mem_axi_req_o.w_valid = w_slice_valid && w_allowed;
-  assign w_slice_ready = mem_axi_rsp_i.w_ready && w_allowed;
+  assign aw_new = mem_axi_req_o.aw_valid && (!aw_valid_q || aw_handshake_q);
+  assign aw_new_beats = aw_new ? CreditWidth'(mem_axi_req_o.aw.len) + CreditWidth'(1) : '0;
+  assign w_handshake = mem_axi_req_o.w_valid && mem_axi_rsp_i.w_ready;
+  assign w_credit_d = w_credit_q + aw_new_beats - CreditWidth'(w_handshake);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_credit_q  <= '0;
+      w_allowed_q <= 1'b0;
+    end else if (aw_new || w_handshake) begin
+      w_credit_q  <= w_credit_d;
+      w_allowed_q <= w_credit_d != '0;
+    end
+  end
+
+  // Send a beat only once its AW has been presented, so that the beats of an AW held back by a
+  // stop never reach memory. The beats trail their AW by a cycle, as they do from the drain.
+  assign mem_axi_req_o.w_valid = w_slice_valid && w_allowed_q;
+  assign w_slice_ready = mem_axi_rsp_i.w_ready && w_allowed_q;
 
   // Write response, every B belongs to the drain
   srr_mem_port_skid #(
