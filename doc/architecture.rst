@@ -91,7 +91,7 @@ Units
    * - Memory port
      - ``srr_mem_port.sv``, ``srr_mem_port_skid.sv``
      - Joins the drain's AW/W/B and forwarding's AR/R into one AXI4 master, with a register slice
-       on each channel.
+       on each channel. Holds back a queued AW and its beats after an escalation.
    * - Register checkpoint
      - ``srr_checkpoint.sv``, ``srr_checkpoint_file.sv``, ``srr_checkpoint_stream.sv``
      - Per core a file of 32 words with two Hsiao (39,32) slots each, the VP flip, a scrubber and
@@ -483,6 +483,15 @@ while the validate is pending is ignored, because the ring then holds no store o
 epoch. The close waits only on the landing of decided stores, which takes 1 to 2 cycles with
 the bank free.
 
+An ECC or tag parity error found in a closing entry during this window is reported as an error in
+open data, because the entry is not yet validated, and it starts a rollback that discards only
+the next epoch. This is safe: the journal applies neither the discard nor the pipeline drops while
+the validate is pending, and once it is no longer pending every closing store has landed and is
+validated, so no closing data is lost. The error is then found again in validated data, where a
+single error is corrected on read-out, a double error escalates at the drain's or a load's decode
+before any AW of that entry, and a tag error is repaired. The cost is one rollback that discards
+nothing, or an escalation with cause 11 when RETRY_LIMIT is 0.
+
 An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
 cycle and three cycles in the table, so with one store every four cycles the conditions never
 held, every watermark VP ran into the write hold, and split mode lost about 3% of its commit rate
@@ -538,22 +547,35 @@ already registered is then withheld by the new restore pulse, so a report in the
 beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
 after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
 context is still restoring, that abort restarts the restore and is not counted as a new
-rollback. No core therefore restarts with abort or halt high. The drain keeps running through the whole sequence, apart from
-the one-cycle hold described below.
+rollback. No core therefore restarts with abort or halt high. The drain keeps running through
+the whole sequence, apart from the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
-cores are aborted and halted and ``reset_request_o`` rises. The drain is stopped earlier, at D+1,
-from the OR of the registered reports, before the escalation is decided, so the stop adds no
-logic to the decision path. In that cycle the drain issues no AW and sends no W beat of the AW
-held in its register, and the memory port takes no AW from the drain. No AWVALID therefore rises
-after the error flag. An AW that the port has already taken into its register slice is still
-presented, and so are its beats. While memory holds AWREADY low, such an AW can follow the one
-on the port back to back, with AWVALID staying high. If the report turns out to be a rollback,
-the drain resumes in the next cycle, having lost that one cycle. An escalation on a trap or
-SYSTEM record retired during the abort has no report of its own in that cycle, so the drain
-stops one cycle after the decision. The drain also stops by itself in the cycle in which it
+cores are aborted and halted and ``reset_request_o`` rises. D+1 is therefore the escalation flag
+of the interface specification. The drain is stopped at D+1 from the OR of the registered reports,
+before the escalation is decided, so the stop adds no logic to the decision path. In that cycle
+the drain issues no AW and sends no W beat of the AW held in its register, and the memory port
+takes no AW from the drain. If the report turns out to be a rollback, the drain resumes in the
+next cycle, having lost that one cycle. The drain also stops by itself in the cycle in which it
 decodes a double error.
+
+The memory port's AW register slice can hold a second AW behind the one it presents. When memory
+takes the presented AW in a stop cycle or later, the port keeps AWVALID low in the next cycle and
+holds the second AW back for as long as the stop lasts, so the second AW never follows the first
+with AWVALID staying high. The port sends a W beat only from the cycle after the AW of its write
+has been presented, which it tracks with a count of the beats of presented AWs. The beats of a
+held AW therefore never reach memory, and the presented AW and every write that memory has taken
+complete with all their beats and their B. In the drain the held writes stay counted as
+outstanding until reset, which nothing waits for after an escalation. Waiting for the AW costs no
+throughput, because the drain's beats trail their AW by one cycle in any case.
+
+A trap or SYSTEM record that the commit interface reports while the context aborts turns the
+rollback into an escalation with no report of its own in that cycle. The context's escalation
+request joins the OR of the stop, so the drain and the port's AW intake stop in the cycle of that
+decision as well. Writes drained between the rollback's flag and that cycle carry validated data
+that the error did not touch, and the interface specification places the flag of this escalation
+at the decision.
 
 Device accesses
 ~~~~~~~~~~~~~~~

@@ -302,8 +302,8 @@ records.
 Memory port
 -----------
 
-The memory port is an AXI4 master of 32 bits. Every output toward memory leaves a register, so
-memory sees no combinational path from inside the block.
+The memory port is an AXI4 master of 32 bits. Every output toward memory is driven from
+registers, and none depends combinationally on an input from memory.
 
 .. list-table:: Memory-port requests
    :header-rows: 1
@@ -338,7 +338,7 @@ memory sees no combinational path from inside the block.
        journal entry, WLAST marks the last beat.
      - One
 
-A W beat may be presented before, with or after its AW, as AXI4 allows. Memory must answer
+A W beat is presented no earlier than the cycle after its AW is first presented. Memory must answer
 writes and reads in order per ID, as AXI4 requires. Every access is non-bufferable, because the
 ordering of device writes below relies on each B response coming from the final destination.
 
@@ -832,8 +832,37 @@ Escalation
 
 On escalation the block stops the drain, aborts and halts both cores, logs the address and
 cause, and raises ``reset_request_o`` and the ESCALATION interrupt, holding both until reset.
-Every beat of a write is decoded before its AWVALID, so no AWVALID rises after the error flag.
-Writes already presented complete as AXI4 requires.
+
+The escalation flag is the cycle in which the block decides the escalation, which is the cycle
+before ``reset_request_o`` rises. After the flag no new AW is presented on the memory port. This
+holds for an AWVALID that would rise and for an AW that would follow an accepted one with AWVALID
+staying high. The AW presented in the flag cycle and every write that memory has already accepted
+complete with all their W beats and their B, as AXI4 requires. No W beat of a write whose AW is
+held back reaches memory. Every beat of a write is decoded before its AW is presented, so an
+uncorrectable word never reaches memory.
+
+The flag follows the detection of the error as listed below. For a trap or SYSTEM record retired
+during the abort of a rollback, the escalation is known only when the record arrives. The writes
+drained between the rollback's flag and that cycle carry validated data that the error did not
+touch.
+
+.. list-table:: Escalation flag by error source
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Source
+     - Escalation flag
+   * - Parity input, commit compare, AXI request compare, pending-store check
+     - The error flag (see `Errors`_)
+   * - Journal insert decode, tag parity check, load decode, checkpoint scrubber and restore
+       stream
+     - One cycle after the decode or check
+   * - Drain decode, tag repair decode, journal state cross-check
+     - Two cycles after the decode or check
+   * - Retry limit or trap window, on an error that would roll back
+     - The flag of that error as above
+   * - Trap or SYSTEM record retired while the context aborts
+     - The cycle after the core presents the record on its commit port
 
 After escalation the journal is frozen, and both ports answer as in `Requests while a context
 does not run`_.
