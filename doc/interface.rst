@@ -808,7 +808,8 @@ A rollback of a context runs as follows. The block registers the error, raises `
 the context's cores, discards the open epoch (the open journal entries and the checkpoint log),
 drops every request of the context in the core-port queue, the insert pipeline and the in-flight
 store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
-and restarts the cores. The drain keeps running during the whole rollback.
+and restarts the cores. The drain keeps running during the whole rollback, apart from a pause of
+one cycle when the error is reported.
 
 From the cycle the error is registered until the restart of each core, the core's port:
 
