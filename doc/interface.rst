@@ -806,9 +806,10 @@ Recovery
 
 A rollback of a context runs as follows. The block registers the error, raises ``abort`` toward
 the context's cores, discards the open epoch (the open journal entries and the checkpoint log),
-drops every request of the context in the core-port queue, the insert pipeline and the in-flight
-store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
-and restarts the cores. The drain keeps running during the whole rollback.
+drops every request of the open epoch in the core-port queue, the insert pipeline and the
+in-flight store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
+and restarts the cores. Stores of a closing epoch that are still landing (see `Conditions`_)
+are not part of the open epoch and are kept. The drain keeps running during the whole rollback.
 
 From the cycle the error is registered until the restart of each core, the core's port:
 
