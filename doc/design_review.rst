@@ -299,11 +299,11 @@ Findings
        arriving while the validate is pending is not stated either. Applied at that edge with
        the old start, it would drop the closing entries the same way.
      - High
-     - Needs a design change, or a statement that the RTL already does this. Mark the stores that
-       are in the insert pipeline and the in-flight table at the VP as closing, let the squash
-       drop only unmarked stores, and ignore a discard in the validate cycle too. State both in
-       the architecture description, and align the Recovery section of the interface
-       specification with its Conditions section.
+     - No design change. The journal ignores the discard of a ring for as long as its validate
+       is pending, the validate cycle included, at every stage from the select stage to the
+       in-flight table, and the next epoch's stores wait at the intake until that cycle, where a
+       discard drops them. The Recovery section of the interface specification now keeps the
+       stores of a closing epoch out of the squash, as its Conditions section does.
      - No test yet. A directed test needs a VP with a store held in the write stage by bank
        traffic and a parity error one cycle after it, with the reference model checking that the
        store reaches memory.
