@@ -407,11 +407,10 @@ Findings
        keeps running during a rollback. In lockstep the same input leaves the block restoring
        with no escalation.
      - Medium
-     - Needs a design change. Count every restart of the restore and every abort during a restore
-       toward RETRY_LIMIT, so a persistent error escalates after RETRY_LIMIT + 1 restores. Stop the
-       drain in the flag cycle only for reports that can escalate (errors in validated data or
-       state, and rollback reports of a context whose retry count is at the limit or whose trap
-       window is open).
+     - No design change. The sequencer already counts every restart of the restore toward
+       RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
+       drain of the other ring stops for at most 16 cycles. The Retry limit section of the
+       interface specification now says so.
      - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
        while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
    * - R23

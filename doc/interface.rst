@@ -787,9 +787,11 @@ belongs to the epoch that the error discards.
 Retry limit
 ~~~~~~~~~~~
 
-Each context counts the rollbacks of its current epoch, from zero at its VP. An error that would
-roll back when the count already equals RETRY_LIMIT escalates instead and is logged with cause
-11. With RETRY_LIMIT at 0 every such error escalates.
+Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
+starts the restore again counts as a rollback too. An error that would roll back or restart the
+restore when the count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
+With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
+most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
