@@ -299,11 +299,11 @@ Findings
        arriving while the validate is pending is not stated either. Applied at that edge with
        the old start, it would drop the closing entries the same way.
      - High
-     - Needs a design change, or a statement that the RTL already does this. Mark the stores that
-       are in the insert pipeline and the in-flight table at the VP as closing, let the squash
-       drop only unmarked stores, and ignore a discard in the validate cycle too. State both in
-       the architecture description, and align the Recovery section of the interface
-       specification with its Conditions section.
+     - No design change. The journal ignores the discard of a ring for as long as its validate
+       is pending, the validate cycle included, at every stage from the select stage to the
+       in-flight table, and the next epoch's stores wait at the intake until that cycle, where a
+       discard drops them. The Recovery section of the interface specification now keeps the
+       stores of a closing epoch out of the squash, as its Conditions section does.
      - No test yet. A directed test needs a VP with a store held in the write stage by bank
        traffic and a parity error one cycle after it, with the reference model checking that the
        store reaches memory.
@@ -407,11 +407,10 @@ Findings
        keeps running during a rollback. In lockstep the same input leaves the block restoring
        with no escalation.
      - Medium
-     - Needs a design change. Count every restart of the restore and every abort during a restore
-       toward RETRY_LIMIT, so a persistent error escalates after RETRY_LIMIT + 1 restores. Stop the
-       drain in the flag cycle only for reports that can escalate (errors in validated data or
-       state, and rollback reports of a context whose retry count is at the limit or whose trap
-       window is open).
+     - No design change. The sequencer already counts every restart of the restore toward
+       RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
+       drain of the other ring stops for at most 16 cycles. The Retry limit section of the
+       interface specification now says so.
      - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
        while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
    * - R23
