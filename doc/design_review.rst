@@ -387,15 +387,17 @@ Findings
        decision, as the architecture description states, so AWs handed over between the
        rollback's flag and that cycle also issue after the flag.
      - Medium
-     - Needs a design change. On escalation the memory port drops the AW and the W beats that it has
-       not yet presented. The stop is taken from the decoders' double-error outputs (drain,
-       forwarding, repair, restore stream) where timing allows, and the interface specification
-       states the flag cycle of each error source that the containment rule counts from. While a
-       context aborts, the trap and SYSTEM retirements that the commit interface reports ahead of
-       squash also stop the drain.
-     - No test yet. ``containment`` needs a case with memory holding AWREADY low and two AWs in the
-       memory port at the flag, one with the flag in the cycle of a drain-to-port AW handshake, and
-       one with a CSR instruction retired during the abort while the drain has writes to issue.
+     - Fixed. Once memory takes the presented AW in or after a stop cycle, the memory port keeps
+       AWVALID low and holds the queued AW for as long as the stop lasts, and it sends a W beat only
+       after the beat's AW has been presented, so the beats of a held AW never reach memory. The
+       escalation request of a trap or SYSTEM record retired during an abort stops the drain in the
+       cycle of the decision. The interface specification now defines the escalation flag as the
+       cycle before ``reset_request_o`` rises and gives its delay from detection for every error
+       source. The writes issued between a rollback's flag and a later trap-window escalation carry
+       validated data that the error did not touch, and they are allowed.
+     - ``make unit-drain`` (``stop_skid`` cases with AWREADY held low and two AWs in the port) and
+       ``make unit-sequencer`` (``system_late``, ``system_split``, ``checkpoint_double``) pass.
+       Top level: ``containment_ecc`` and ``system_abort_escalate``.
    * - R22
      - Split mode, core 0's parity input stuck high from cycle x. Context 0 rolls back once. Every
        later report reaches the sequencer before the restart, starts the beats again without a new
