@@ -299,11 +299,11 @@ Findings
        arriving while the validate is pending is not stated either. Applied at that edge with
        the old start, it would drop the closing entries the same way.
      - High
-     - Needs a design change, or a statement that the RTL already does this. Mark the stores that
-       are in the insert pipeline and the in-flight table at the VP as closing, let the squash
-       drop only unmarked stores, and ignore a discard in the validate cycle too. State both in
-       the architecture description, and align the Recovery section of the interface
-       specification with its Conditions section.
+     - No design change. The journal ignores the discard of a ring for as long as its validate
+       is pending, the validate cycle included, at every stage from the select stage to the
+       in-flight table, and the next epoch's stores wait at the intake until that cycle, where a
+       discard drops them. The Recovery section of the interface specification now keeps the
+       stores of a closing epoch out of the squash, as its Conditions section does.
      - No test yet. A directed test needs a VP with a store held in the write stage by bank
        traffic and a parity error one cycle after it, with the reference model checking that the
        store reaches memory.
@@ -387,15 +387,17 @@ Findings
        decision, as the architecture description states, so AWs handed over between the
        rollback's flag and that cycle also issue after the flag.
      - Medium
-     - Needs a design change. On escalation the memory port drops the AW and the W beats that it has
-       not yet presented. The stop is taken from the decoders' double-error outputs (drain,
-       forwarding, repair, restore stream) where timing allows, and the interface specification
-       states the flag cycle of each error source that the containment rule counts from. While a
-       context aborts, the trap and SYSTEM retirements that the commit interface reports ahead of
-       squash also stop the drain.
-     - No test yet. ``containment`` needs a case with memory holding AWREADY low and two AWs in the
-       memory port at the flag, one with the flag in the cycle of a drain-to-port AW handshake, and
-       one with a CSR instruction retired during the abort while the drain has writes to issue.
+     - Fixed. Once memory takes the presented AW in or after a stop cycle, the memory port keeps
+       AWVALID low and holds the queued AW for as long as the stop lasts, and it sends a W beat only
+       after the beat's AW has been presented, so the beats of a held AW never reach memory. The
+       escalation request of a trap or SYSTEM record retired during an abort stops the drain in the
+       cycle of the decision. The interface specification now defines the escalation flag as the
+       cycle before ``reset_request_o`` rises and gives its delay from detection for every error
+       source. The writes issued between a rollback's flag and a later trap-window escalation carry
+       validated data that the error did not touch, and they are allowed.
+     - ``make unit-drain`` (``stop_skid`` cases with AWREADY held low and two AWs in the port) and
+       ``make unit-sequencer`` (``system_late``, ``system_split``, ``checkpoint_double``) pass.
+       Top level: ``containment_ecc`` and ``system_abort_escalate``.
    * - R22
      - Split mode, core 0's parity input stuck high from cycle x. Context 0 rolls back once. Every
        later report reaches the sequencer before the restart, starts the beats again without a new
@@ -407,11 +409,10 @@ Findings
        keeps running during a rollback. In lockstep the same input leaves the block restoring
        with no escalation.
      - Medium
-     - Needs a design change. Count every restart of the restore and every abort during a restore
-       toward RETRY_LIMIT, so a persistent error escalates after RETRY_LIMIT + 1 restores. Stop the
-       drain in the flag cycle only for reports that can escalate (errors in validated data or
-       state, and rollback reports of a context whose retry count is at the limit or whose trap
-       window is open).
+     - No design change. The sequencer already counts every restart of the restore toward
+       RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
+       drain of the other ring stops for at most 16 cycles. The Retry limit section of the
+       interface specification now says so.
      - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
        while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
    * - R23
