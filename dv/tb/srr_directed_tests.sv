@@ -71,7 +71,10 @@ module srr_directed_tests;
   longint unsigned containment_flag;
   int unsigned late_aw;
   string late_aw_message;
-  bit escalation_armed;
+  longint unsigned aw_new_cycles[$];
+  logic [31:0] aw_new_addresses[$];
+  bit aw_new_back_to_back[$];
+  longint unsigned reset_request_cycle;
   bit forbidden_armed;
   bit forbidden_words[logic [31:0]];
   int unsigned forbidden_writes;
@@ -173,7 +176,10 @@ module srr_directed_tests;
     containment_flag = 0;
     late_aw = 0;
     late_aw_message = "";
-    escalation_armed = 1'b0;
+    aw_new_cycles.delete();
+    aw_new_addresses.delete();
+    aw_new_back_to_back.delete();
+    reset_request_cycle = 0;
     forbidden_armed = 1'b0;
     forbidden_words.delete();
     forbidden_writes = 0;
@@ -239,6 +245,7 @@ module srr_directed_tests;
       mem_aw_valid_q = 1'b0;
       mem_aw_handshake_q = 1'b0;
       abort_q = '0;
+      reset_request_cycle = 0;
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         flag_queue[ctx].delete();
       end
@@ -453,8 +460,15 @@ module srr_directed_tests;
           end
         end
       end
-      if (escalation_armed && containment_flag == 0 && srr_tb_top.reset_request) begin
-        containment_flag = now;
+
+      // Every newly presented AW, and the first cycle of the reset request
+      if (aw_presented) begin
+        aw_new_cycles.push_back(now);
+        aw_new_addresses.push_back(mem_req.aw.addr);
+        aw_new_back_to_back.push_back(mem_aw_valid_q);
+      end
+      if (srr_tb_top.reset_request && reset_request_cycle == 0) begin
+        reset_request_cycle = now;
       end
       if (mem_req.aw_valid && mem_rsp.aw_ready) begin
         aw_window_handshakes[window_of(mem_req.aw.addr)]++;
@@ -1961,15 +1975,47 @@ module srr_directed_tests;
                              "%s: ERR_ADDR %08x, expected %08x", what, logged_address, address));
   endtask
 
+  // AWs newly presented after a flag, and the first of them
+  function automatic int unsigned writes_after(input longint unsigned flag, output string first);
+    int unsigned count;
+    count = 0;
+    first = "";
+    foreach (aw_new_cycles[index]) begin
+      if (aw_new_cycles[index] > flag) begin
+        if (count == 0) begin
+          first = $sformatf(
+              "%s to %08x in cycle %0d",
+              aw_new_back_to_back[index] ? "a new AW back to back after a handshake" :
+                  "AWVALID rose",
+              aw_new_addresses[index],
+              aw_new_cycles[index]
+          );
+        end
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // The escalation flag is the cycle before the reset request rises
+  function automatic longint unsigned reset_request_flag();
+    return (reset_request_cycle == 0) ? 0 : reset_request_cycle - 1;
+  endfunction
+
   // After an escalation: writes already presented complete, nothing new, both cores halted
-  task automatic check_contained(input string what);
+  task automatic check_contained(input string what, input longint unsigned flag);
     longint unsigned beats;
+    int unsigned late;
+    string first;
     srr_tb_top.wait_cycles(2000);
-    srr_tb_top.u_tests.check(late_aw == 0, $sformatf(
-                             "%s: %0d writes presented after the escalation flag, first: %s",
+    late = writes_after(flag, first);
+    srr_tb_top.u_tests.note($sformatf("%s: escalation flag in cycle %0d", what, flag));
+    srr_tb_top.u_tests.check(late == 0, $sformatf(
+                             "%s: %0d AWs presented after the escalation flag in cycle %0d, first: %s",
                              what,
-                             late_aw,
-                             late_aw_message
+                             late,
+                             flag,
+                             first
                              ));
     srr_tb_top.u_tests.check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes,
                              $sformatf(
@@ -2040,7 +2086,6 @@ module srr_directed_tests;
         continue;
       end
       forbid_from(ctx, index);
-      escalation_armed = 1'b1;
       srr_tb_top.u_sites.flip_journal_word(32'(slot), DataDoubleFlip);
       inject_cycle = srr_tb_top.cycle;
       srr_tb_top.u_tests.note($sformatf(
@@ -2097,7 +2142,8 @@ module srr_directed_tests;
                                 srr_tb_top.cycle,
                                 srr_tb_top.cycle - inject_cycle
                                 ));
-        check_contained(what);
+        srr_tb_top.wait_cycles(2);
+        check_contained(what, reset_request_flag());
         check_escalated(what, JournalDoubleCause);
         check_logged(what, JournalDoubleCause, 1'b1, address);
       end
@@ -2275,7 +2321,7 @@ module srr_directed_tests;
   endtask
 
   // A trap or SYSTEM record retired while a rollback's abort is under way turns it into an
-  // escalation, and then no write may rise after the rollback's error flag
+  // escalation; no new AW may follow the cycle after that record
   task automatic test_system_abort_escalate();
     srr_mode_e modes[8] = '{
         MODE_SPLIT,
@@ -2295,6 +2341,8 @@ module srr_directed_tests;
       logic [NumCores-1:0] cores;
       logic [NumCores-1:0] halted;
       bit system_seen;
+      longint unsigned system_cycle;
+      longint unsigned escalation_flag;
       bit escalated;
       bit restarted;
       int unsigned waited;
@@ -2341,14 +2389,13 @@ module srr_directed_tests;
         end
       end
       srr_tb_top.u_tests.check(waited <= 200000, {what, ": the CSR write was never reached"});
-      containment_armed = 1'b1;
       parity_now(core, flag_cycle);
-      containment_flag = flag_cycle;
 
       // A trap or SYSTEM record presented before its core halts counts for the rollback
       cores = (modes[variant] == MODE_SPLIT) ? 2'(1 << core) : 2'b11;
       halted = '0;
       system_seen = 1'b0;
+      system_cycle = 0;
       waited = 0;
       while ((halted & cores) != cores && waited < 100 && !srr_tb_top.reset_request) begin
         @(negedge srr_tb_top.clk);
@@ -2358,6 +2405,9 @@ module srr_directed_tests;
             if (srr_tb_top.dut_core_commit[index].valid &&
                 (srr_tb_top.dut_core_commit[index].insn[6:0] == SystemOpcode ||
                  srr_tb_top.dut_core_commit[index].trap)) begin
+              if (!system_seen) begin
+                system_cycle = srr_tb_top.cycle;
+              end
               system_seen = 1'b1;
             end
             if (srr_tb_top.core_halted[index]) begin
@@ -2367,26 +2417,27 @@ module srr_directed_tests;
         end
       end
       srr_tb_top.u_tests.note($sformatf(
-                              "%s: flag in cycle %0d, SYSTEM record %s before the halt",
+                              "%s: flag in cycle %0d, SYSTEM record %s before the halt (cycle %0d)",
                               what,
                               flag_cycle,
-                              system_seen ? "presented" : "not presented"
+                              system_seen ? "presented" : "not presented",
+                              system_cycle
                               ));
+
+      // A record retired during the abort escalates in the cycle after the record
+      escalation_flag = (system_cycle + 1 > flag_cycle) ? system_cycle + 1 : flag_cycle;
       if (system_seen) begin
         wait_escalation(200, escalated);
         srr_tb_top.u_tests.check(escalated, {
                                  what, ": no escalation with a SYSTEM record in the rollback"});
         if (escalated) begin
-          check_contained(what);
+          check_contained(what, escalation_flag);
           check_escalated(what, SystemWindowCause);
         end
         srr_tb_top.reset();
         end_case(what, 0);
       end else begin
         // The core stopped before the CSR write: an ordinary rollback
-        containment_flag = 0;
-        containment_armed = 1'b0;
-        late_aw = 0;
         wait_restart(context_of(core), 200, restarted);
         srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {what, ": no rollback"});
         srr_tb_top.u_tests.finish_program();
@@ -2506,11 +2557,14 @@ module srr_directed_tests;
           original = srr_tb_top.u_sites.journal_word(32'(slot));
           srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
           srr_tb_top.u_tests.note($sformatf(
-                                  "%s: VP in cycle %0d, entry %0d (%08x) flipped in cycle %0d",
+                                  "%s: VP in cycle %0d, entry %0d (%08x, validated %0d) flipped in cycle %0d",
                                   what,
                                   vp_cycles[ctx][$],
                                   slot,
                                   address,
+                                  srr_tb_top.u_sites.entry_validated(
+                                      slot
+                                  ),
                                   srr_tb_top.cycle
                                   ));
 
@@ -2579,11 +2633,11 @@ module srr_directed_tests;
         end_case(what, 0);
       end else begin
         bit escalated;
-        escalation_armed = 1'b1;
         wait_escalation(20000, escalated);
         srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
         if (escalated) begin
-          check_contained(what);
+          srr_tb_top.wait_cycles(2);
+          check_contained(what, reset_request_flag());
           check_escalated(what, JournalDoubleCause);
           check_logged(what, JournalDoubleCause, 1'b1, address);
         end
