@@ -182,10 +182,9 @@ as KNOWN without failing.
 | `containment_ecc` | failing test | Split mode with memory holding AWREADY low across the escalation that a double error in a validated entry causes: a new AW follows the held one back to back after the flag, and the W beats of one write reach memory with no AW. The lockstep variant and both variants with random backpressure pass |
 | `system_abort_escalate` | failing test | A CSR record retired during the abort of a rollback escalates with cause 12 as specified, but in split mode, with the record 2 cycles behind the parity flag, an AW of the other ring rises 2 cycles after the flag |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Tag repair at the top level | not covered | The repair is covered by `make unit-journal` and `make unit-drain` (repair with a waiting load, a repair racing the drain's free and the reallocation of its entry, an uncorrectable repair decode). No top-level test places a tag upset on a validated entry apart from the campaign, which was not re-run on this design |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
-| Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. No test places an error in this window |
+| Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. The design has since stopped the drain and the port's AW intake in the cycle of every error report, which covers the scrubber and restore-stream double errors (`make unit-sequencer`, checkpoint double error cases), but the campaign has not been re-run. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
 | Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
