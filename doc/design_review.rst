@@ -567,5 +567,33 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        validated entries of the other ring at the flag, and counts AW handshakes in that ring's
        program window. In both directions 3 of 5 recoveries had 17 to 51 such entries and
        drained 4 or 5 writes; the 2 that failed before had none.
+   * - ``containment_ecc``
+     - Pass. Two data bits of a validated entry 12 or more entries behind the drain head are
+       flipped with 6 to 8 writes outstanding, in lockstep and split mode, once with random
+       backpressure and once with AWREADY held low across the flag. Each escalates with cause 6,
+       validated and uncorrectable, and the entry's address. No AW is presented after the
+       escalation flag (the cycle before the reset request), every AW has its last W beat and its
+       B, and both cores stay halted. Before the memory port's hold of queued AWs was merged, the
+       split variant with AWREADY low sent a queued AW back to back after the flag and the W beats
+       of a write with no AW.
+   * - ``tag_repair_top``
+     - Pass. One word-address bit of the tag of an entry that the block holds validated is
+       flipped three times per run, in lockstep and split mode, once while loads of the word
+       run and once 2 cycles before the B response of the entry's write, after which the entry
+       is freed and reallocated. Each upset is counted in CNT_CORRECTED and logged with cause 7,
+       validated, and the entry's address, with no rollback, and memory ends equal to the golden
+       state. An earlier version of the test flipped entries that the reference model held
+       validated while the block had not yet validated them; those rolled back with cause 7 as
+       open data (see the README on errors in the close window).
+   * - ``system_abort_escalate``
+     - Pass. A parity error is raised 1 to 4 records ahead of a CSR write while the drain is
+       busy. Where the CSR record is presented before its core halts, the rollback escalates
+       with cause 12 and no AW is presented after the escalation flag, the cycle after that
+       record (7 of 8 cases). In the eighth the core halts first and the rollback completes.
+   * - ``close_window_error``
+     - Pass. Single and double ECC upsets in the newest landed entry of the closing epoch, 1 and
+       2 cycles after the VP, are corrected (CNT_CORRECTED, cause 5 validated, no rollback,
+       golden memory) or escalate (cause 6 validated, no AW after the flag). In split mode the
+       upset 1 cycle after the VP hits an entry that the block has not yet validated.
 
 ``make pnr`` has not been run for this table.

@@ -179,8 +179,6 @@ as KNOWN without failing.
 | `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
 | `device_second_store` | failing test | The run hangs until the bench watchdog: two device stores to one word in one epoch, with a rollback while the second is held at the port, never complete. Not yet analysed |
 | `drain_device_pending` | failing test | Core 1 receives a B response with no write accepted (lockstep, drain request with a device load pending), then the run hangs until the watchdog. Not yet analysed |
-| `containment_ecc` | failing test | Split mode with memory holding AWREADY low across the escalation that a double error in a validated entry causes: a new AW follows the held one back to back after the flag, and the W beats of one write reach memory with no AW. The lockstep variant and both variants with random backpressure pass |
-| `system_abort_escalate` | failing test | A CSR record retired during the abort of a rollback escalates with cause 12 as specified, but in split mode, with the record 2 cycles behind the parity flag, an AW of the other ring rises 2 cycles after the flag |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
