@@ -589,7 +589,8 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
      - Pass. A parity error is raised 1 to 4 records ahead of a CSR write while the drain is
        busy. Where the CSR record is presented before its core halts, the rollback escalates
        with cause 12 and no AW is presented after the escalation flag, the cycle after that
-       record (7 of 8 cases). In the eighth the core halts first and the rollback completes.
+       record (7 of 8 cases). In split mode with the parity 3 records ahead, the core halts
+       before the CSR write and the rollback completes.
    * - ``close_window_error``
      - Pass. Single and double ECC upsets in the newest landed entry of the closing epoch, 1 and
        2 cycles after the VP, are corrected (CNT_CORRECTED, cause 5 validated, no rollback,
