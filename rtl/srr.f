@@ -33,6 +33,7 @@ rtl/srr_mem_port.sv
 rtl/srr_mem_port_skid.sv
 rtl/srr_ram_1p.sv
 rtl/srr_ready_after_reset.sv
+rtl/srr_request_compare.sv
 rtl/srr_reset_sync.sv
 rtl/srr_sequencer.sv
 rtl/srr_sequencer_context.sv

@@ -21,6 +21,7 @@ module srr_apb_regs
     input  srr_st_verdict_t [ SelftestSlots-1:0] journal_apb_st_i,
     input  srr_st_verdict_t [ SelftestSlots-1:0] checkpoint_apb_st_i,
     input  logic                                 commit_apb_mismatch_i,
+    input  logic                                 lockstep_apb_mismatch_i,
     output logic                                 irq_o
 );
 
@@ -51,8 +52,11 @@ module srr_apb_regs
   localparam offset_t OffsetStCFlip = 12'h114;
   localparam offset_t OffsetStCmpPattern = 12'h118;
   localparam offset_t OffsetStCmpFlip = 12'h11C;
+  localparam offset_t OffsetStReqPattern = 12'h120;
+  localparam offset_t OffsetStReqFlip = 12'h124;
   localparam offset_t OffsetStJResultFirst = 12'h140;
   localparam offset_t OffsetStCmpResult = 12'h180;
+  localparam offset_t OffsetStReqResult = 12'h184;
   localparam offset_t OffsetPeakOccupancy = 12'h294;
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5352_0100;
@@ -61,6 +65,7 @@ module srr_apb_regs
   localparam logic [RetryWidth-1:0] RetryLimitReset = RetryWidth'(3);
   localparam int unsigned WatermarkMax = JournalEntries;
   localparam int unsigned CommitRecordWidth = $bits(srr_commit_t);
+  localparam int unsigned RequestRecordWidth = $bits(srr_axi_req_t) + 2;
   localparam int unsigned NumIrqBits = 4;
   localparam logic [15:0] CheckpointFlipMask = 16'hBFBF;
 
@@ -178,9 +183,12 @@ module srr_apb_regs
   logic             [                 15:0]                            st_checkpoint_flip_q;
   srr_word_t                                                           st_compare_pattern_q;
   logic             [                  8:0]                            st_compare_flip_q;
+  srr_word_t                                                           st_request_pattern_q;
+  logic             [                  8:0]                            st_request_flip_q;
   srr_st_verdict_t  [    SelftestSlots-1:0]                            st_journal_result;
   srr_st_verdict_t  [    SelftestSlots-1:0]                            st_checkpoint_result;
   logic                                                                st_compare_mismatch;
+  logic                                                                st_request_mismatch;
 
   // Counters
   logic             [      NumCounters-1:0]                            counter_hit;
@@ -332,7 +340,16 @@ module srr_apb_regs
           read_data   = DataWidth'(st_compare_flip_q);
           write_legal = write_data[7:0] < 8'(CommitRecordWidth);
         end
+        OffsetStReqPattern: begin
+          read_data   = st_request_pattern_q;
+          write_legal = 1'b1;
+        end
+        OffsetStReqFlip: begin
+          read_data   = DataWidth'(st_request_flip_q);
+          write_legal = write_data[7:0] < 8'(RequestRecordWidth);
+        end
         OffsetStCmpResult: read_data[0] = st_compare_mismatch;
+        OffsetStReqResult: read_data[0] = st_request_mismatch;
         OffsetPeakOccupancy: begin
           read_data   = DataWidth'(peak_occupancy_q);
           write_legal = 1'b1;
@@ -462,6 +479,8 @@ module srr_apb_regs
       st_checkpoint_flip_q <= '0;
       st_compare_pattern_q <= '0;
       st_compare_flip_q <= '0;
+      st_request_pattern_q <= '0;
+      st_request_flip_q <= '0;
     end else if (write_now) begin
       unique case (address)
         OffsetStJPattern0: st_journal_pattern_q[31:0] <= write_data;
@@ -473,6 +492,8 @@ module srr_apb_regs
         OffsetStCFlip: st_checkpoint_flip_q <= write_data[15:0] & CheckpointFlipMask;
         OffsetStCmpPattern: st_compare_pattern_q <= write_data;
         OffsetStCmpFlip: st_compare_flip_q <= write_data[8:0];
+        OffsetStReqPattern: st_request_pattern_q <= write_data;
+        OffsetStReqFlip: st_request_flip_q <= write_data[8:0];
         default: ;
       endcase
     end
@@ -489,13 +510,17 @@ module srr_apb_regs
       .checkpoint_flip_i   (st_checkpoint_flip_q),
       .compare_pattern_i   (st_compare_pattern_q),
       .compare_flip_i      (st_compare_flip_q),
+      .request_pattern_i   (st_request_pattern_q),
+      .request_flip_i      (st_request_flip_q),
       .selftest_o          (apb_selftest_o),
       .journal_result_i    (journal_apb_st_i),
       .checkpoint_result_i (checkpoint_apb_st_i),
       .compare_mismatch_i  (commit_apb_mismatch_i),
+      .request_mismatch_i  (lockstep_apb_mismatch_i),
       .journal_result_o    (st_journal_result),
       .checkpoint_result_o (st_checkpoint_result),
-      .compare_mismatch_o  (st_compare_mismatch)
+      .compare_mismatch_o  (st_compare_mismatch),
+      .request_mismatch_o  (st_request_mismatch)
   );
 
   // Error log

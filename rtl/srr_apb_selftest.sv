@@ -12,20 +12,27 @@ module srr_apb_selftest
     input  logic              [             15:0] checkpoint_flip_i,
     input  srr_word_t                             compare_pattern_i,
     input  logic              [              8:0] compare_flip_i,
+    input  srr_word_t                             request_pattern_i,
+    input  logic              [              8:0] request_flip_i,
     output srr_selftest_t                         selftest_o,
     input  srr_st_verdict_t   [SelftestSlots-1:0] journal_result_i,
     input  srr_st_verdict_t   [SelftestSlots-1:0] checkpoint_result_i,
     input  logic                                  compare_mismatch_i,
+    input  logic                                  request_mismatch_i,
     output srr_st_verdict_t   [SelftestSlots-1:0] journal_result_o,
     output srr_st_verdict_t   [SelftestSlots-1:0] checkpoint_result_o,
-    output logic                                  compare_mismatch_o
+    output logic                                  compare_mismatch_o,
+    output logic                                  request_mismatch_o
 );
 
   localparam int unsigned RecordWidth = $bits(srr_commit_t);
+  localparam int unsigned RequestWidth = $bits(srr_axi_req_t);
+  localparam int unsigned RequestRecordWidth = RequestWidth + 2;
 
   typedef logic [JournalCodeWidth-1:0] journal_word_t;
   typedef logic [CheckpointCodeWidth-1:0] checkpoint_word_t;
   typedef logic [RecordWidth-1:0] record_t;
+  typedef logic [RequestRecordWidth-1:0] request_record_t;
 
   logic             [   JournalCheckWidth-1:0] journal_check;
   journal_word_t                               journal_flips;
@@ -39,10 +46,14 @@ module srr_apb_selftest
   logic                                        enable_q;
   record_t                                     compare_record;
   record_t                                     compare_flips;
+  request_record_t                             request_record;
+  request_record_t                             request_flips;
+  request_record_t                             request_flipped;
 
   srr_st_verdict_t  [       SelftestSlots-1:0] journal_result_q;
   srr_st_verdict_t  [       SelftestSlots-1:0] checkpoint_result_q;
   logic                                        compare_mismatch_q;
+  logic                                        request_mismatch_q;
 
   // Encode both patterns
   srr_hsiao_enc #(
@@ -105,6 +116,17 @@ module srr_apb_selftest
     compare_flips[compare_flip_i[7:0]] = compare_flip_i[8];
   end
 
+  // Repeat the request pattern over core 1's request and the response valids above it
+  always_comb begin
+    for (int unsigned index = 0; index < RequestRecordWidth; index++) begin
+      request_record[index] = request_pattern_i[index%DataWidth];
+    end
+    request_flips = '0;
+    request_flips[request_flip_i[7:0]] = request_flip_i[8];
+  end
+
+  assign request_flipped = request_record ^ request_flips;
+
   always_comb begin
     selftest_o.journal.enable = enable_q;
     selftest_o.journal.code = journal_word_q;
@@ -115,6 +137,11 @@ module srr_apb_selftest
     selftest_o.compare.enable = enable_q;
     selftest_o.compare.leader = compare_record;
     selftest_o.compare.follower = compare_record ^ compare_flips;
+    selftest_o.request.enable = enable_q;
+    selftest_o.request.leader = request_record[RequestWidth-1:0];
+    selftest_o.request.follower = request_flipped[RequestWidth-1:0];
+    selftest_o.request.b_valid = request_flipped[RequestWidth+1];
+    selftest_o.request.r_valid = request_flipped[RequestWidth];
   end
 
   // Capture the verdicts while self-test is on
@@ -123,19 +150,26 @@ module srr_apb_selftest
       journal_result_q <= '0;
       checkpoint_result_q <= '0;
       compare_mismatch_q <= 1'b0;
+      request_mismatch_q <= 1'b0;
     end else if (selftest_i) begin
       journal_result_q <= journal_result_i;
       checkpoint_result_q <= checkpoint_result_i;
       compare_mismatch_q <= compare_mismatch_i;
+      request_mismatch_q <= request_mismatch_i;
     end
   end
 
   assign journal_result_o = journal_result_q;
   assign checkpoint_result_o = checkpoint_result_q;
   assign compare_mismatch_o = compare_mismatch_q;
+  assign request_mismatch_o = request_mismatch_q;
 
   // Bits 14 and 6 of the checkpoint flips are reserved and stored as 0
   logic unused_flip_bits;
   assign unused_flip_bits = ^{checkpoint_flip_i[14], checkpoint_flip_i[6]};
+
+  // The compare takes the response valids from core 1's side only
+  logic unused_request_bits;
+  assign unused_request_bits = ^request_record[RequestRecordWidth-1:RequestWidth];
 
 endmodule

@@ -19,7 +19,9 @@ module srr_lockstep_axi
     output srr_store_record_t [NumCores-1:0] lockstep_commit_store_o,
     output logic              [NumCores-1:0] lockstep_port_device_checked_o,
     input  logic              [NumCores-1:0] seq_lockstep_squash_i,
-    output srr_error_t                       lockstep_seq_error_o
+    output srr_error_t                       lockstep_seq_error_o,
+    input  srr_st_request_t                  apb_lockstep_selftest_i,
+    output logic                             lockstep_apb_st_mismatch_o
 );
 
   localparam int unsigned Leader = 0;
@@ -69,10 +71,11 @@ module srr_lockstep_axi
   logic                                     own_port;
 
   logic                                     compare_enable;
-  logic                                     aw_mismatch;
-  logic                                     w_mismatch;
-  logic                                     ar_mismatch;
-  logic                                     ready_mismatch;
+  srr_axi_req_t                             compare_leader;
+  srr_axi_req_t                             compare_follower;
+  logic                                     compare_b_valid;
+  logic                                     compare_r_valid;
+  logic                                     compare_differ;
   logic                                     mismatch;
   logic                                     read_confirmed;
   logic                                     mismatch_seen_q;
@@ -224,17 +227,26 @@ module srr_lockstep_axi
   // Compare core 1's request with core 0's delayed request
   assign compare_enable = lockstep && !squash_any && filled_delay_q[StaggerCycles-1];
 
-  assign aw_mismatch = (follower_req.aw_valid != delayed_req.aw_valid) ||
-      (follower_req.aw_valid && (follower_req.aw != delayed_req.aw));
-  assign w_mismatch = (follower_req.w_valid != delayed_req.w_valid) ||
-      (follower_req.w_valid && (follower_req.w != delayed_req.w));
-  assign ar_mismatch = (follower_req.ar_valid != delayed_req.ar_valid) ||
-      (follower_req.ar_valid && (follower_req.ar != delayed_req.ar));
-  // Compare a response ready only while its response is presented, where it decides the handshake
-  assign ready_mismatch =
-      (mirrored_rsp.b_valid && (follower_req.b_ready != delayed_req.b_ready)) ||
-      (mirrored_rsp.r_valid && (follower_req.r_ready != delayed_req.r_ready));
-  assign mismatch = compare_enable && (aw_mismatch || w_mismatch || ar_mismatch || ready_mismatch);
+  // Feed the compare the self-test words instead while self-test is on
+  assign compare_leader = apb_lockstep_selftest_i.enable ? apb_lockstep_selftest_i.leader :
+      delayed_req;
+  assign compare_follower = apb_lockstep_selftest_i.enable ? apb_lockstep_selftest_i.follower :
+      follower_req;
+  assign compare_b_valid = apb_lockstep_selftest_i.enable ? apb_lockstep_selftest_i.b_valid :
+      mirrored_rsp.b_valid;
+  assign compare_r_valid = apb_lockstep_selftest_i.enable ? apb_lockstep_selftest_i.r_valid :
+      mirrored_rsp.r_valid;
+
+  srr_request_compare u_compare (
+      .leader_i  (compare_leader),
+      .follower_i(compare_follower),
+      .b_valid_i (compare_b_valid),
+      .r_valid_i (compare_r_valid),
+      .differ_o  (compare_differ)
+  );
+
+  assign mismatch = compare_enable && !apb_lockstep_selftest_i.enable && compare_differ;
+  assign lockstep_apb_st_mismatch_o = compare_differ;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -377,10 +377,20 @@ package srr_pkg;
     srr_commit_t follower;
   } srr_st_compare_t;
 
+  // The response valids are those presented to core 1, which qualify its ready bits
+  typedef struct packed {
+    logic         enable;
+    srr_axi_req_t leader;
+    srr_axi_req_t follower;
+    logic         b_valid;
+    logic         r_valid;
+  } srr_st_request_t;
+
   typedef struct packed {
     srr_st_journal_t    journal;
     srr_st_checkpoint_t checkpoint;
     srr_st_compare_t    compare;
+    srr_st_request_t    request;
   } srr_selftest_t;
 
   // Verdict of one decoder under self-test

@@ -161,6 +161,7 @@ module srr_top
   srr_st_verdict_t   [ SelftestSlots-1:0]      journal_apb_selftest;
   srr_st_verdict_t   [ SelftestSlots-1:0]      checkpoint_apb_selftest_slots;
   logic                                        commit_apb_selftest_mismatch;
+  logic                                        lockstep_apb_selftest_mismatch;
 
   // Reset synchronizer
   srr_reset_sync u_reset_sync (
@@ -195,7 +196,9 @@ module srr_top
       .lockstep_commit_store_o       (commit_store),
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
       .seq_lockstep_squash_i         (port_squash),
-      .lockstep_seq_error_o          (lockstep_seq_error)
+      .lockstep_seq_error_o          (lockstep_seq_error),
+      .apb_lockstep_selftest_i       (apb_selftest.request),
+      .lockstep_apb_st_mismatch_o    (lockstep_apb_selftest_mismatch)
   );
 
   // Core ports, each watching the aligned stream of its context for device loads
@@ -488,6 +491,7 @@ module srr_top
       .journal_apb_st_i       (journal_apb_selftest),
       .checkpoint_apb_st_i    (checkpoint_apb_selftest_slots),
       .commit_apb_mismatch_i  (commit_apb_selftest_mismatch),
+      .lockstep_apb_mismatch_i(lockstep_apb_selftest_mismatch),
       .irq_o                  (irq_o)
   );
 

@@ -11,6 +11,17 @@ CHECKPOINT_INFO, CHECKPOINT_CHECK = 32, 7
 RECORD_BITS = 204
 VALID_PATTERN_BIT = (RECORD_BITS - 1) % 32
 
+# Request compare record: srr_axi_req_t, then the R and B valids presented to core 1
+AX_BITS, W_BITS = 57, 37
+R_READY = 0
+AR_VALID = R_READY + 1 + AX_BITS
+B_READY = AR_VALID + 1
+W_VALID = B_READY + 1 + W_BITS
+AW_VALID = W_VALID + 1 + AX_BITS
+R_VALID, B_VALID = AW_VALID + 1, AW_VALID + 2
+REQUEST_BITS = B_VALID + 1
+REQUEST_VALIDS = (AW_VALID, W_VALID, AR_VALID, R_VALID, B_VALID)
+
 
 def repeat(word, width):
     return sum(word << shift for shift in range(0, width, 32)) & ((1 << width) - 1)
@@ -41,6 +52,10 @@ def compare_line(pattern, position=None):
     return f"compare {pattern:08x} {flip(position)}"
 
 
+def request_line(pattern, position=None):
+    return f"request {pattern:08x} {flip(position)}"
+
+
 def code_lines(line, info_width, check_width, rng):
     """Clean words, every single flip, every info bit against a check bit, check bit pairs."""
     words = data_set(info_width, rng)
@@ -68,6 +83,7 @@ def main():
         "# journal <info 66:64> <info 63:32> <info 31:0> <flip 0> <flip 1>",
         "# checkpoint <data> <flip 0> <flip 1>",
         "# compare <pattern> <flipped record bit>",
+        "# request <pattern> <flipped request bit>",
         "# Flip positions count code-word bits from the check bits up; - flips nothing.",
     ]
     print("selftest_patterns: journal code")
@@ -85,8 +101,19 @@ def main():
     for position in (0, 64, 150, RECORD_BITS - 2, RECORD_BITS - 1):
         lines.append(compare_line(0xFFFFFFFF & ~valid, position))
 
+    # Request compare: the same walk, and with every valid at 0 a flip in each channel and ready
+    print("selftest_patterns: request compare")
+    valid = sum(1 << (position % 32) for position in REQUEST_VALIDS)
+    lines += [request_line(0xFFFFFFFF), request_line(valid), request_line(0)]
+    for position in range(REQUEST_BITS):
+        lines.append(request_line(0xFFFFFFFF if position % 2 else valid, position))
+        lines.append(request_line(valid if position % 2 else 0xFFFFFFFF, position))
+    for position in (R_READY, R_READY + 1, AR_VALID - 1, B_READY, B_READY + 1, W_VALID - 1,
+                     W_VALID + 1, AW_VALID - 1) + REQUEST_VALIDS:
+        lines.append(request_line(0xFFFFFFFF & ~valid, position))
+
     target.write_text("\n".join(lines) + "\n")
-    print(f"selftest_patterns: wrote {len(lines) - 5} patterns to {target.relative_to(root)}")
+    print(f"selftest_patterns: wrote {len(lines) - 6} patterns to {target.relative_to(root)}")
     return 0
 
 

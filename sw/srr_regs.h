@@ -28,9 +28,12 @@
 #define SRR_ST_C_FLIP_OFFSET         0x114u
 #define SRR_ST_CMP_PATTERN_OFFSET    0x118u
 #define SRR_ST_CMP_FLIP_OFFSET       0x11Cu
+#define SRR_ST_REQ_PATTERN_OFFSET    0x120u
+#define SRR_ST_REQ_FLIP_OFFSET       0x124u
 #define SRR_ST_J_RESULT_OFFSET(k)    (0x140u + 4u * (k))
 #define SRR_ST_C_RESULT_OFFSET(k)    (0x160u + 4u * (k))
 #define SRR_ST_CMP_RESULT_OFFSET     0x180u
+#define SRR_ST_REQ_RESULT_OFFSET     0x184u
 #define SRR_CNT_COMMIT_OFFSET(ctx)   (0x200u + 4u * (ctx))
 #define SRR_CNT_VP_OFFSET(trigger)   (0x210u + 4u * (trigger))
 #define SRR_CNT_RB_OFFSET(cause)     (0x240u + 4u * (cause))
@@ -137,6 +140,7 @@
 #define SRR_ST_J_CODE_BITS        75u
 #define SRR_ST_C_CODE_BITS        39u
 #define SRR_ST_CMP_RECORD_BITS    204u
+#define SRR_ST_REQ_RECORD_BITS    158u
 #define SRR_ST_J_PATTERN2_MASK    0x7u
 #define SRR_ST_FLIP_POS0_SHIFT    0u
 #define SRR_ST_FLIP_EN0           (1u << 7)
@@ -146,6 +150,8 @@
 #define SRR_ST_C_FLIP_POS_MASK    0x3Fu
 #define SRR_ST_CMP_FLIP_POS_MASK  0xFFu
 #define SRR_ST_CMP_FLIP_EN        (1u << 8)
+#define SRR_ST_REQ_FLIP_POS_MASK  0xFFu
+#define SRR_ST_REQ_FLIP_EN        (1u << 8)
 
 /* Self-test result fields */
 #define SRR_ST_RESULT_CLASS_MASK      0x3u
@@ -153,6 +159,7 @@
 #define SRR_ST_RESULT_SYNDROME_SHIFT  8u
 #define SRR_ST_RESULT_SYNDROME_MASK   0xFFu
 #define SRR_ST_CMP_RESULT_MISMATCH    (1u << 0)
+#define SRR_ST_REQ_RESULT_MISMATCH    (1u << 0)
 #define SRR_ECC_CLEAN      0u
 #define SRR_ECC_CORRECTED  1u
 #define SRR_ECC_DOUBLE     2u

@@ -912,6 +912,9 @@ module srr_tests;
         RegStCmpPattern,
         RegStCmpFlip,
         RegStCmpResult,
+        RegStReqPattern,
+        RegStReqFlip,
+        RegStReqResult,
         RegCntCommit0,
         RegCntCommit1,
         12'h210,
@@ -953,9 +956,9 @@ module srr_tests;
         12'h08C,
         12'h098,
         12'h0FC,
-        12'h120,
+        12'h128,
         12'h13C,
-        12'h184,
+        12'h188,
         12'h1FC,
         12'h208,
         12'h20C,
@@ -982,6 +985,7 @@ module srr_tests;
     expect_write_error(RegErrAddr, 32'h0, "write to ERR_ADDR");
     expect_write_error(12'(RegStJResult0 + 4), 32'h0, "write to ST_J_RESULT1");
     expect_write_error(RegStCmpResult, 32'h0, "write to ST_CMP_RESULT");
+    expect_write_error(RegStReqResult, 32'h0, "write to ST_REQ_RESULT");
     expect_register(RegId, IdValue, 32'hFFFF_FFFF, "ID after a refused write");
     apb_write_strobed(RegWatermark, 32'h40, 4'b0011, slverr);
     check(slverr, "registers: a write with PSTRB 0011 did not get PSLVERR");
@@ -1019,8 +1023,12 @@ module srr_tests;
     expect_write_error(RegStCFlip, 32'h0000_00A7, "ST_C_FLIP position 39");
     expect_write_error(RegStCmpFlip, 32'h0000_01CC, "ST_CMP_FLIP position 204");
     expect_write_okay(RegStCmpFlip, 32'h0000_01CB, "ST_CMP_FLIP position 203");
+    expect_write_error(RegStReqFlip, 32'h0000_019E, "ST_REQ_FLIP position 158");
+    expect_write_okay(RegStReqFlip, 32'h0000_FF9D, "ST_REQ_FLIP position 157");
+    expect_register(RegStReqFlip, 32'h0000_019D, 32'hFFFF_FFFF, "ST_REQ_FLIP bits 31:9");
     expect_write_okay(RegStJFlip, 32'h0, "ST_J_FLIP off");
     expect_write_okay(RegStCmpFlip, 32'h0, "ST_CMP_FLIP off");
+    expect_write_okay(RegStReqFlip, 32'h0, "ST_REQ_FLIP off");
     expect_write_okay(RegStJPattern2, 32'h0, "ST_J_PATTERN2 back");
     expect_write_okay(RegInterval, 32'd256, "INTERVAL back");
 
@@ -1094,6 +1102,7 @@ module srr_tests;
   localparam int unsigned StCheckpointCheck = 7;
   localparam int unsigned StCheckpointInfo = 32;
   localparam int unsigned StRecordBits = 204;
+  localparam int unsigned StRequestBits = $bits(srr_pkg::srr_axi_req_t) + 2;
   localparam int unsigned StJournalSlots = 6;
   localparam int unsigned StCheckpointSlots = 4;
 
@@ -1154,7 +1163,25 @@ module srr_tests;
     return 0;
   endfunction
 
-  // Self-test of the decoders and the comparator before START, from the pattern list
+  // Request compare reference: core 1's side carries the B and R valids above its request, and a
+  // channel differs in its valid, or in its payload while core 1's valid is set
+  function automatic logic st_request_differ(input logic [StRequestBits-1:0] leader,
+                                             input logic [StRequestBits-1:0] follower);
+    srr_axi_req_t core0;
+    srr_axi_req_t core1;
+    logic b_valid;
+    logic r_valid;
+    core0 = leader[StRequestBits-3:0];
+    core1 = follower[StRequestBits-3:0];
+    b_valid = follower[StRequestBits-1];
+    r_valid = follower[StRequestBits-2];
+    return (core1.aw_valid != core0.aw_valid) || (core1.aw_valid && core1.aw != core0.aw) ||
+        (core1.w_valid != core0.w_valid) || (core1.w_valid && core1.w != core0.w) ||
+        (core1.ar_valid != core0.ar_valid) || (core1.ar_valid && core1.ar != core0.ar) ||
+        (b_valid && core1.b_ready != core0.b_ready) || (r_valid && core1.r_ready != core0.r_ready);
+  endfunction
+
+  // Self-test of the decoders and the comparators before START, from the pattern list
   task automatic test_selftest();
     int fd;
     string path;
@@ -1167,8 +1194,11 @@ module srr_tests;
     logic [31:0] journal_expect;
     logic [31:0] checkpoint_expect;
     logic compare_expect;
+    logic request_expect;
     logic [StRecordBits-1:0] leader;
     logic [StRecordBits-1:0] follower;
+    logic [StRequestBits-1:0] request_leader;
+    logic [StRequestBits-1:0] request_follower;
     st_code_t flips;
     int unsigned fields;
     int unsigned patterns;
@@ -1182,6 +1212,7 @@ module srr_tests;
     journal_expect = st_expect(1'b1, '0, '0);
     checkpoint_expect = st_expect(1'b0, '0, '0);
     compare_expect = 1'b0;
+    request_expect = 1'b0;
     patterns = 0;
     failures = 0;
     fd = $fopen(path, "r");
@@ -1231,6 +1262,21 @@ module srr_tests;
         // The record's top bit is its valid flag, and a record that is not valid has no payload
         compare_expect = (leader[StRecordBits-1] != follower[StRecordBits-1]) ||
             (leader[StRecordBits-1] && leader != follower);
+      end else if (kind == "request") begin
+        fields = $sscanf(line, "%s %h %s", kind, words[0], first);
+        check(fields == 3, $sformatf("selftest: cannot parse '%s'", line));
+        for (int unsigned index = 0; index < StRequestBits; index++) begin
+          request_leader[index] = words[0][index%32];
+        end
+        request_follower = request_leader;
+        value = 0;
+        if (first != "-") begin
+          request_follower[first.atoi()] = ~request_follower[first.atoi()];
+          value = 32'h100 | first.atoi();
+        end
+        srr_tb_top.reg_write(RegStReqPattern, words[0]);
+        srr_tb_top.reg_write(RegStReqFlip, value);
+        request_expect = st_request_differ(request_leader, request_follower);
       end else begin
         srr_tb_top.error($sformatf("selftest: unknown pattern '%s'", line));
         continue;
@@ -1282,6 +1328,19 @@ module srr_tests;
                            compare_expect
                            ));
       end
+      read_register(RegStReqResult, value);
+      if (value != 32'(request_expect)) begin
+        failures++;
+        if (failures <= 20)
+          srr_tb_top.error($sformatf(
+                           "selftest: '%s': ST_REQ_RESULT reads %08x, expected %0d",
+                           line.substr(
+                               0, line.len() - 2
+                           ),
+                           value,
+                           request_expect
+                           ));
+      end
       if (patterns % 200 == 0) note($sformatf("selftest: %0d patterns checked", patterns));
     end
     $fclose(fd);
@@ -1297,6 +1356,7 @@ module srr_tests;
     expect_write_okay(RegStJFlip, 32'h0, "ST_J_FLIP off");
     expect_write_okay(RegStCFlip, 32'h0, "ST_C_FLIP off");
     expect_write_okay(RegStCmpFlip, 32'h0, "ST_CMP_FLIP off");
+    expect_write_okay(RegStReqFlip, 32'h0, "ST_REQ_FLIP off");
     expect_register(RegErrInfo, 32'h0, 32'hFFFF_FFFF, "no error logged by the self-test");
     expect_register(RegErrCount, 32'h0, 32'hFFFF_FFFF, "no error counted by the self-test");
     expect_register(RegCntCorrected, 32'h0, 32'hFFFF_FFFF, "no corrected error counted");

@@ -209,7 +209,9 @@ module srr_coreside_tb;
       .lockstep_commit_store_o       (commit_store),
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
       .seq_lockstep_squash_i         (seq_port_squash),
-      .lockstep_seq_error_o          (lockstep_seq_error)
+      .lockstep_seq_error_o          (lockstep_seq_error),
+      .apb_lockstep_selftest_i       ('0),
+      .lockstep_apb_st_mismatch_o    ()
   );
 
   for (genvar core = 0; core < NumCores; core++) begin : g_port

@@ -3,6 +3,7 @@ rtl/srr_ready_after_reset.sv
 rtl/srr_core_port_fifo.sv
 rtl/srr_device_replay.sv
 rtl/srr_core_port.sv
+rtl/srr_request_compare.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_commit_pending_queue.sv
 rtl/srr_commit_compare.sv

@@ -40,6 +40,7 @@ module srr_regmap_tb;
       .journal_apb_st_i       ('0),
       .checkpoint_apb_st_i    ('0),
       .commit_apb_mismatch_i  (1'b0),
+      .lockstep_apb_mismatch_i(1'b0),
       .irq_o                  ()
   );
 

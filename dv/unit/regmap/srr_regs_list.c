@@ -47,11 +47,14 @@ int main(void)
   reg(SRR_ST_C_FLIP_OFFSET, "ST_C_FLIP");
   reg(SRR_ST_CMP_PATTERN_OFFSET, "ST_CMP_PATTERN");
   reg(SRR_ST_CMP_FLIP_OFFSET, "ST_CMP_FLIP");
+  reg(SRR_ST_REQ_PATTERN_OFFSET, "ST_REQ_PATTERN");
+  reg(SRR_ST_REQ_FLIP_OFFSET, "ST_REQ_FLIP");
   for (index = 0; index < SRR_ST_RESULT_SLOTS; index++) {
     reg(SRR_ST_J_RESULT_OFFSET(index), "ST_J_RESULT");
     reg(SRR_ST_C_RESULT_OFFSET(index), "ST_C_RESULT");
   }
   reg(SRR_ST_CMP_RESULT_OFFSET, "ST_CMP_RESULT");
+  reg(SRR_ST_REQ_RESULT_OFFSET, "ST_REQ_RESULT");
   for (index = 0; index < 2u; index++) {
     reg(SRR_CNT_COMMIT_OFFSET(index), "CNT_COMMIT");
   }
