@@ -115,11 +115,11 @@ $(FAULT_VENV)/kyupy-$(KYUPY_VERSION):
 	touch $@
 
 FAULT_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_dec.sv rtl/srr_commit_compare.sv \
-             dv/fault/srr_fault_checkers.sv
+             rtl/srr_request_compare.sv dv/fault/srr_fault_checkers.sv
 
 selftest-coverage: fault-tools
 	@mkdir -p $(BUILD)/fault
-	@echo "fault: synthesizing the decoders and the comparator with Yosys"
+	@echo "fault: synthesizing the decoders and the comparators with Yosys"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/fault/yosys.log -p " \
 	  read_slang -G NumJournal=1 -G NumCheckpoint=1 --top srr_fault_checkers $(FAULT_SRC); \
 	  synth -flatten -top srr_fault_checkers; \

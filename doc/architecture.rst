@@ -635,6 +635,10 @@ it, selected by a registered copy of CTRL.SELFTEST.
    * - Commit comparator
      - In front of ``srr_commit_compare``. The comparator records are the pattern repeated over
        the record, and the one-hot flip comes from the flip register.
+   * - AXI request compare
+     - In front of ``srr_request_compare`` in ``srr_lockstep_axi``, on both requests and on the
+       B and R valids that qualify the ready bits. The words are built as for the commit
+       comparator, from the request pattern and flip registers.
 
 Each site computes its verdict (class, syndrome and whether the corrected info equals the
 pattern), and ``srr_apb_selftest`` captures every verdict in each cycle while CTRL.SELFTEST is 1.
@@ -642,11 +646,11 @@ A result is readable 4 cycles after the write that set its pattern: pattern regi
 register, decoder register, result register. Each site masks its error report while self-test is
 on, so no verdict reaches the sequencer.
 
-``make selftest-coverage`` synthesizes one journal decoder, one checkpoint decoder and the
-comparator with the result compare (``dv/fault/srr_fault_checkers.sv``) to simple gates with Yosys
-and fault-simulates the pattern list with kyupy. Every instance of a code gets the same word and
-is the same netlist, so each fault of the single instance counts once per instance (5 journal, 4
-checkpoint, 1 comparator). The multiplexers, the encoders and the result registers are not in the
+``make selftest-coverage`` synthesizes one journal decoder, one checkpoint decoder and the two
+comparators with the result compare (``dv/fault/srr_fault_checkers.sv``) to simple gates with
+Yosys and fault-simulates the pattern list with kyupy. Every instance of a code gets the same word
+and is the same netlist, so each fault of the single instance counts once per instance (6
+journal, 4 checkpoint, 1 commit comparator, 1 request compare). The multiplexers, the encoders and the result registers are not in the
 fault list.
 
 Budgets

@@ -68,9 +68,12 @@ Offset Name                 Access Reset        Description
 0x114  ST_C_FLIP            RW     0x0000_0000  Checkpoint-code flip positions and enables
 0x118  ST_CMP_PATTERN       RW     0x0000_0000  Comparator self-test pattern
 0x11C  ST_CMP_FLIP          RW     0x0000_0000  Comparator flip position and enable
+0x120  ST_REQ_PATTERN       RW     0x0000_0000  Request compare self-test pattern
+0x124  ST_REQ_FLIP          RW     0x0000_0000  Request compare flip position and enable
 0x140  ST_J_RESULT0..7      RO     0x0000_0000  Journal-code decoder results, 8 slots, stride 4
 0x160  ST_C_RESULT0..7      RO     0x0000_0000  Checkpoint-code decoder results, 8 slots, stride 4
 0x180  ST_CMP_RESULT        RO     0x0000_0000  Comparator result
+0x184  ST_REQ_RESULT        RO     0x0000_0000  Request compare result
 0x200  CNT_COMMIT0          CNT    0x0000_0000  Aligned commits of context 0
 0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
 0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
@@ -123,8 +126,8 @@ Bits  Field       Reset  Description
 ===== =========== ====== =====================================================================
 
 A write that sets SELFTEST after the first START gets PSLVERR. While SELFTEST is 1 the Hsiao
-decoders and the lockstep comparator take their inputs from the self-test registers, their
-verdicts are captured in the result registers, and no error from them reaches recovery.
+decoders, the lockstep commit comparator and the AXI request compare take their inputs from the
+self-test registers, their verdicts are captured in the result registers, and no error from them reaches recovery.
 
 **COMMAND (0x008)**
 
@@ -293,9 +296,10 @@ Self-test
 
 Self-test runs while CTRL.SELFTEST is 1, before the first START, with the cores halted and the
 journal empty. The block encodes the pattern of each code, flips the enabled bit positions of
-the code word, and feeds the result to every decoder instance of that code. The lockstep
-comparator gets the comparator pattern on one side and the same pattern with the chosen bit
-flipped on the other. Every decoder and the comparator report into their own result register.
+the code word, and feeds the result to every decoder instance of that code. The lockstep commit
+comparator and the AXI request compare each get their own pattern on one side and the same
+pattern with the chosen bit flipped on the other. Every decoder and comparator reports into its
+own result register.
 Results are captured in every cycle while CTRL.SELFTEST is 1 and hold while it is 0. Read them
 no earlier than 4 cycles after the access phase of the last write to CTRL or a self-test
 register.
@@ -304,7 +308,13 @@ Code word bit numbering, as used by the flip positions: the journal code word is
 ``srr_journal_code_t``, bits 7:0 check and bits 74:8 the 67 info bits (``srr_journal_info_t``:
 word address, mask, device flag, data, from the top). The checkpoint code word has bits 6:0 check
 and bits 38:7 data. The comparator record is the packed ``srr_commit_t`` (204 bits, bit 0 is the
-trap flag), and its bit i is comparator pattern bit i mod 32.
+trap flag), and its bit i is comparator pattern bit i mod 32. The request record has 158 bits.
+Bits 155:0 are a request as the packed ``srr_axi_req_t`` (RREADY at bit 0, the AR channel at
+57:1, ARVALID at 58, BREADY at 59, the W channel at 96:60, WVALID at 97, the AW channel at
+154:98, AWVALID at 155). Bit 156 is the R valid and bit 157 the B valid presented to core 1. Bit
+i of the record is request pattern bit i mod 32. Core 0's side of the request compare gets bits
+155:0 of the record, and core 1's side gets the record with the chosen bit flipped, response
+valids included.
 
 ============ ===== ====== =================================================================
 Register     Bits  Field  Description
@@ -319,6 +329,8 @@ ST_C_FLIP    13:8  POS1   Second flipped bit (0 to 38)
 ST_C_FLIP    15    EN1    Flip POS1
 ST_CMP_FLIP  7:0   POS    Flipped record bit (0 to 203)
 ST_CMP_FLIP  8     EN     Flip POS
+ST_REQ_FLIP  7:0   POS    Flipped request record bit (0 to 157)
+ST_REQ_FLIP  8     EN     Flip POS
 ============ ===== ====== =================================================================
 
 A write of a position outside the code word or record gets PSLVERR. Positions equal to each
@@ -335,7 +347,8 @@ Bits   Field        Description
 15:8   SYNDROME     Syndrome (bits 14:8 for the checkpoint code)
 ====== ============ =========================================================================
 
-ST_CMP_RESULT bit 0 (MISMATCH) is 1 when the comparator reported a difference.
+ST_CMP_RESULT bit 0 (MISMATCH) is 1 when the comparator reported a difference, and ST_REQ_RESULT
+bit 0 (MISMATCH) is 1 when the request compare did.
 
 Result slots and the decoder instances that feed them:
 
@@ -364,6 +377,11 @@ The comparator compares the records as it does in lockstep: a difference in the 
 (record bit 203, pattern bit 11) is a mismatch, and with both valid flags at 1 so is a difference
 in any other bit. With both at 0 the payload is not compared, so a flip of another bit reports
 no mismatch.
+
+The request compare also applies its lockstep rule. A flip of AWVALID, WVALID or ARVALID is a
+mismatch. A flip in the AW, W or AR channel is a mismatch when that channel's valid is 1 on core
+1's side. A flip of BREADY or RREADY is a mismatch when the B or R valid is 1. A flip of the B or
+R valid alone reports no mismatch, and neither does a pattern with no flip.
 
 The self-test verdicts never reach the sequencer. They are not logged or counted and raise no
 interrupt.

@@ -14,11 +14,13 @@ from gen_hsiao import build_columns  # noqa: E402
 # Decoder instances in the block: forwarding and drain banks, merge and tag repair, then two words of
 # each checkpoint file. Every instance of a code gets the same word and is the same netlist, so the
 # netlist holds one of each and its faults count once per instance.
-INSTANCES = {"journal_verdict_o": 6, "checkpoint_verdict_o": 4, "compare_mismatch_o": 1}
+INSTANCES = {"journal_verdict_o": 6, "checkpoint_verdict_o": 4, "compare_mismatch_o": 1,
+             "request_mismatch_o": 1}
 NUM_JOURNAL, NUM_CHECKPOINT = 1, 1
 JOURNAL = (67, 8)
 CHECKPOINT = (32, 7)
 RECORD_BITS = 204
+REQUEST_BITS = 156
 TARGET = 95.0
 
 
@@ -43,7 +45,7 @@ def flips(fields):
 def read_patterns(path):
     """Input words after each line; a line changes only its own checker's inputs."""
     state = {"journal": 0, "journal_info": 0, "checkpoint": 0, "checkpoint_data": 0,
-             "leader": 0, "follower": 0}
+             "leader": 0, "follower": 0, "request_leader": 0, "request_follower": 0}
     state["journal"] = encode(0, JOURNAL)
     state["checkpoint"] = encode(0, CHECKPOINT)
     vectors = []
@@ -65,6 +67,11 @@ def read_patterns(path):
                          for bit in range(RECORD_BITS))
             state["leader"] = record
             state["follower"] = record ^ flips(fields[2:3])
+        elif kind == "request" and len(fields) == 3:
+            record = sum(((int(fields[1], 16) >> (bit % 32)) & 1) << bit
+                         for bit in range(REQUEST_BITS + 2))
+            state["request_leader"] = record
+            state["request_follower"] = record ^ flips(fields[2:3])
         else:
             raise SystemExit(f"selftest_coverage: {path}:{number}: cannot parse '{text}'")
         vectors.append(dict(state))
@@ -109,6 +116,17 @@ def main():
     assign(circuit, patterns, "checkpoint_pattern_i", [v["checkpoint_data"] for v in vectors], 32)
     assign(circuit, patterns, "compare_leader_i", [v["leader"] for v in vectors], RECORD_BITS)
     assign(circuit, patterns, "compare_follower_i", [v["follower"] for v in vectors], RECORD_BITS)
+
+    # Core 1's side of the request compare carries the R and B valids above its request
+    request_mask = (1 << REQUEST_BITS) - 1
+    assign(circuit, patterns, "request_leader_i",
+           [v["request_leader"] & request_mask for v in vectors], REQUEST_BITS)
+    assign(circuit, patterns, "request_follower_i",
+           [v["request_follower"] & request_mask for v in vectors], REQUEST_BITS)
+    assign(circuit, patterns, "request_r_valid_i",
+           [(v["request_follower"] >> REQUEST_BITS) & 1 for v in vectors], 1)
+    assign(circuit, patterns, "request_b_valid_i",
+           [(v["request_follower"] >> (REQUEST_BITS + 1)) & 1 for v in vectors], 1)
 
     # Fault-free responses
     outputs = sim.poppo_s_locs

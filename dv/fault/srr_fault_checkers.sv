@@ -12,9 +12,14 @@ module srr_fault_checkers
     input  srr_word_t                                                      checkpoint_pattern_i,
     input  srr_commit_t                                                    compare_leader_i,
     input  srr_commit_t                                                    compare_follower_i,
+    input  srr_axi_req_t                                                   request_leader_i,
+    input  srr_axi_req_t                                                   request_follower_i,
+    input  logic                                                           request_b_valid_i,
+    input  logic                                                           request_r_valid_i,
     output srr_st_verdict_t   [   NumJournal-1:0]                          journal_verdict_o,
     output srr_st_verdict_t   [NumCheckpoint-1:0]                          checkpoint_verdict_o,
-    output logic                                                           compare_mismatch_o
+    output logic                                                           compare_mismatch_o,
+    output logic                                                           request_mismatch_o
 );
 
   // Journal decoders: forwarding banks 0 and 1, drain banks 0 and 1, merge, tag repair
@@ -77,6 +82,15 @@ module srr_fault_checkers
       .leader_i  (compare_leader_i),
       .follower_i(compare_follower_i),
       .differ_o  (compare_mismatch_o)
+  );
+
+  // Lockstep AXI request compare
+  srr_request_compare u_request_compare (
+      .leader_i  (request_leader_i),
+      .follower_i(request_follower_i),
+      .b_valid_i (request_b_valid_i),
+      .r_valid_i (request_r_valid_i),
+      .differ_o  (request_mismatch_o)
   );
 
 endmodule

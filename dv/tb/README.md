@@ -263,8 +263,8 @@ The `registers` test reads the checker self-test patterns from `selftest_pattern
 `make dv-programs` copies from dv/tests/cases/ into `build/dv/cases/` (`+selftest_patterns=` names
 another file). scripts/selftest_patterns.py writes that list. For each line the test writes the
 pattern and flip registers, waits 4 cycles and reads every result slot. Its expected values come
-from a Hsiao decoder in `srr_tests` built on the H-matrix columns and from the comparator rule of
-the specification.
+from a Hsiao decoder in `srr_tests` built on the H-matrix columns and from the commit and request
+compare rules of the specification.
 
 A line of dv/tb/tests.list names a run and gives its plusargs, for example
 `sort_lockstep +test=program +mode=lockstep +prog0=sort_0.hex`. Program paths there are
