@@ -11,6 +11,7 @@ bind srr_lockstep_axi srr_lockstep_axi_checker u_lockstep_axi_checker (
     .port_enable_o         (port_enable_o),
     .seq_lockstep_squash_i (seq_lockstep_squash_i),
     .lockstep_error_valid  (lockstep_seq_error_o.valid),
+    .selftest_enable       (apb_lockstep_selftest_i.enable),
     .filled_delay_q        (filled_delay_q),
     .follower_read_request (follower_read_request),
     .follower_write_request(follower_write_request),

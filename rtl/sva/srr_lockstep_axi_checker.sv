@@ -13,6 +13,7 @@ module srr_lockstep_axi_checker
     input logic         [     NumCores-1:0] port_enable_o,
     input logic         [     NumCores-1:0] seq_lockstep_squash_i,
     input logic                             lockstep_error_valid,
+    input logic                             selftest_enable,
     input logic         [StaggerCycles-1:0] filled_delay_q,
     input logic                             follower_read_request,
     input logic                             follower_write_request,
@@ -52,6 +53,11 @@ module srr_lockstep_axi_checker
   assert_follower_port_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lockstep && !seq_lockstep_squash_i[1] |-> port_axi_req_o[1] == '0);
+
+  // A self-test mismatch never reaches recovery
+  assert_selftest_no_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      selftest_enable |=> !lockstep_error_valid);
 
   // Split mode passes both cores straight through
   assert_split_pass_through :

@@ -39,8 +39,9 @@ point.
 - Device regions: stores held behind an open device store until its VP, and a replay entry per
   core port that answers a re-executed device load after a rollback, so every device access
   happens once.
-- Checker self-test: the injection registers drive every Hsiao decoder and the commit comparator
-  through the decoders' own input registers, and the results are captured for software.
+- Checker self-test: the injection registers drive every Hsiao decoder, the commit comparator and
+  the lockstep AXI request compare through the checkers' own input paths, and the results are
+  captured for software.
 - APB4 register block with a C header (`sw/srr_regs.h`).
 
 The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
@@ -73,7 +74,7 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
 | `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
-| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders and the commit comparator, and kyupy stuck-at simulation of the self-test pattern list (outside CI) |
+| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator and the AXI request compare, and kyupy stuck-at simulation of the self-test pattern list (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
 
 `.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and elaboration clean,
@@ -104,7 +105,7 @@ of every program run.
 | Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 552 rollbacks in 18 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 244859 from the commit compare, restart at 244883) | yes | `make recovery` after `make top-test` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 89.3% of 300 (5 of the 16 shards, seeds 1 to 5, 60 each): 114 corrected, 44 rolled back, 115 escalated, 27 masked, 5 missed | no | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.63% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.84% (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 130,899 | no | `make synth` |
@@ -186,7 +187,6 @@ as KNOWN without failing.
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake now stop in the cycle of every error flag, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). These changes have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open. An ECC or tag parity error found in them then starts a rollback that has nothing to discard. A double-bit error is caught again by the drain's read-out and contained, and a tag error is repaired once the entry is validated, but no test places an error in this window |
-| Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
 | Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
 | Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
 | Escalation on a trap or SYSTEM record retired during an abort | weakness found by reasoning | This escalation has no error report in its own cycle, and the drain keeps running through the abort, so the drain stops one cycle after the decision. AWs presented between the rollback's error flag and that cycle are not held back. No test covers this case |
