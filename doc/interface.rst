@@ -787,9 +787,11 @@ belongs to the epoch that the error discards.
 Retry limit
 ~~~~~~~~~~~
 
-Each context counts the rollbacks of its current epoch, from zero at its VP. An error that would
-roll back when the count already equals RETRY_LIMIT escalates instead and is logged with cause
-11. With RETRY_LIMIT at 0 every such error escalates.
+Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
+starts the restore again counts as a rollback too. An error that would roll back or restart the
+restore when the count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
+With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
+most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -806,9 +808,10 @@ Recovery
 
 A rollback of a context runs as follows. The block registers the error, raises ``abort`` toward
 the context's cores, discards the open epoch (the open journal entries and the checkpoint log),
-drops every request of the context in the core-port queue, the insert pipeline and the in-flight
-store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
-and restarts the cores. The drain keeps running during the whole rollback.
+drops every request of the open epoch in the core-port queue, the insert pipeline and the
+in-flight store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
+and restarts the cores. Stores of a closing epoch that are still landing (see `Conditions`_)
+are not part of the open epoch and are kept. The drain keeps running during the whole rollback.
 
 From the cycle the error is registered until the restart of each core, the core's port:
 
