@@ -1171,8 +1171,8 @@ module srr_tests;
     srr_axi_req_t core1;
     logic b_valid;
     logic r_valid;
-    core0 = leader[StRequestBits-3:0];
-    core1 = follower[StRequestBits-3:0];
+    core0   = leader[StRequestBits-3:0];
+    core1   = follower[StRequestBits-3:0];
     b_valid = follower[StRequestBits-1];
     r_valid = follower[StRequestBits-2];
     return (core1.aw_valid != core0.aw_valid) || (core1.aw_valid && core1.aw != core0.aw) ||
