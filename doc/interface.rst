@@ -1062,7 +1062,8 @@ Bits  Field       Reset  Description
 
 A write that sets SELFTEST after the first START gets PSLVERR. While SELFTEST is 1 the Hsiao
 decoders, the lockstep commit comparator and the AXI request compare take their inputs from the
-self-test registers, their verdicts are captured in the result registers, and no error from them reaches recovery.
+self-test registers, their verdicts are captured in the result registers, and no error from them
+reaches recovery.
 
 **COMMAND (0x008)**
 
