@@ -650,8 +650,8 @@ on, so no verdict reaches the sequencer.
 comparators with the result compare (``dv/fault/srr_fault_checkers.sv``) to simple gates with
 Yosys and fault-simulates the pattern list with kyupy. Every instance of a code gets the same word
 and is the same netlist, so each fault of the single instance counts once per instance (6
-journal, 4 checkpoint, 1 commit comparator, 1 request compare). The multiplexers, the encoders and the result registers are not in the
-fault list.
+journal, 4 checkpoint, 1 commit comparator, 1 request compare). The multiplexers, the encoders
+and the result registers are not in the fault list.
 
 Budgets
 -------
