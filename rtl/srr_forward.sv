@@ -646,7 +646,7 @@ module srr_forward
                       cfg_i.boot_addr, cfg_i.region};
     for (int slot = 0; slot < int'(JournalDepth); slot++) begin
       unused_inputs ^= ^{journal_tags_i[slot].device, journal_tags_i[slot].newer_open,
-                         journal_tags_i[slot].word_addr, journal_tags_i[slot].parity};
+                         journal_tags_i[slot].word_addr, journal_tags_i[slot].check};
     end
   end
 

@@ -15,6 +15,8 @@ module srr_hsiao_enc #(
     assign rows = srr_hsiao_pkg::HsiaoJournalRows;
   end else if (InfoWidth == 32 && CheckWidth == 7) begin : g_checkpoint
     assign rows = srr_hsiao_pkg::HsiaoCheckpointRows;
+  end else if (InfoWidth == 35 && CheckWidth == 7) begin : g_tag
+    assign rows = srr_hsiao_pkg::HsiaoTagRows;
   end else begin : g_unsupported
     $fatal(1, "srr_hsiao_enc: no Hsiao table for this InfoWidth and CheckWidth");
   end

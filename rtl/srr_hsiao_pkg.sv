@@ -130,4 +130,53 @@ package srr_hsiao_pkg;
     32'h8ca53295  // check 0
   };
 
+  // (42,35) code, row weights 15 15 15 15 15 15 15
+  localparam logic [34:0][6:0] HsiaoTagColumns = {
+    7'b0110010,  // info 34
+    7'b1001001,  // info 33
+    7'b1100100,  // info 32
+    7'b0011001,  // info 31
+    7'b0100110,  // info 30
+    7'b1010100,  // info 29
+    7'b1001010,  // info 28
+    7'b0101001,  // info 27
+    7'b0010101,  // info 26
+    7'b1010010,  // info 25
+    7'b0101010,  // info 24
+    7'b0100101,  // info 23
+    7'b1001100,  // info 22
+    7'b0010011,  // info 21
+    7'b1101000,  // info 20
+    7'b0010110,  // info 19
+    7'b1010001,  // info 18
+    7'b0101100,  // info 17
+    7'b0100011,  // info 16
+    7'b1011000,  // info 15
+    7'b1000110,  // info 14
+    7'b0110001,  // info 13
+    7'b0001101,  // info 12
+    7'b1100010,  // info 11
+    7'b0011010,  // info 10
+    7'b1000101,  // info 9
+    7'b0110100,  // info 8
+    7'b0001011,  // info 7
+    7'b1110000,  // info 6
+    7'b0001110,  // info 5
+    7'b1100001,  // info 4
+    7'b0011100,  // info 3
+    7'b1000011,  // info 2
+    7'b0111000,  // info 1
+    7'b0000111  // info 0
+  };
+
+  localparam logic [6:0][34:0] HsiaoTagRows = {
+    35'h33254ca54,  // check 6
+    35'h549932952,  // check 5
+    35'h4a62ca54a,  // check 4
+    35'h2995294aa,  // check 3
+    35'h164ca5329,  // check 2
+    35'h453294ca5,  // check 1
+    35'h28ca53295  // check 0
+  };
+
 endpackage

@@ -223,9 +223,9 @@ module srr_journal
   logic              [      NumContexts-1:0]                      ring_coalesce_q;
   logic              [      NumContexts-1:0]                      ring_land;
   logic              [   OccupancyWidth-1:0]                      watermark_threshold;
-  logic              [      NumContexts-1:0]                      parity_open_error;
-  logic              [      NumContexts-1:0]                      parity_validated_error;
-  srr_word_addr_t    [      NumContexts-1:0]                      parity_word_addr;
+  logic              [      NumContexts-1:0]                      tag_check_open_error;
+  logic              [      NumContexts-1:0]                      tag_check_validated_error;
+  srr_word_addr_t    [      NumContexts-1:0]                      tag_check_word_addr;
   logic              [      NumContexts-1:0]                      state_error;
   logic              [      NumContexts-1:0]                      state_error_q;
 
@@ -326,36 +326,36 @@ module srr_journal
   srr_journal_tags #(
       .JournalDepth(JournalDepth)
   ) u_tags (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .mode_i                  (mode_q),
-      .clear_i                 (mode_change),
-      .compare_word_addr_i     (intake_req.word_addr),
-      .compare_ring_i          (intake_ring),
-      .compare_match_o         (compare_match),
-      .land_valid_i            (write_land),
-      .land_allocate_i         (write_q.allocate),
-      .land_slot_i             (write_q.slot),
-      .land_word_addr_i        (write_q.info.word_addr),
-      .land_mask_i             (write_q.info.mask),
-      .land_device_i           (write_q.info.device),
-      .repair_valid_i          (repair_write_valid),
-      .repair_slot_i           (repair_write_slot),
-      .repair_word_addr_i      (repair_write_word_addr),
-      .repair_mask_i           (repair_write_mask),
-      .repair_device_i         (repair_write_device),
-      .newer_open_set_i        (newer_open_set),
-      .validate_i              (ring_validate),
-      .discard_i               (ring_discard),
-      .free_valid_i            (drain_journal_free_valid_i),
-      .free_count_i            (drain_journal_free_count_i),
-      .rings_i                 (rings),
-      .tags_o                  (tags),
-      .parity_open_error_o     (parity_open_error),
-      .parity_validated_error_o(parity_validated_error),
-      .parity_word_addr_o      (parity_word_addr),
-      .repair_candidate_o      (repair_candidate),
-      .state_error_o           (state_error)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .mode_i                 (mode_q),
+      .clear_i                (mode_change),
+      .compare_word_addr_i    (intake_req.word_addr),
+      .compare_ring_i         (intake_ring),
+      .compare_match_o        (compare_match),
+      .land_valid_i           (write_land),
+      .land_allocate_i        (write_q.allocate),
+      .land_slot_i            (write_q.slot),
+      .land_word_addr_i       (write_q.info.word_addr),
+      .land_mask_i            (write_q.info.mask),
+      .land_device_i          (write_q.info.device),
+      .repair_valid_i         (repair_write_valid),
+      .repair_slot_i          (repair_write_slot),
+      .repair_word_addr_i     (repair_write_word_addr),
+      .repair_mask_i          (repair_write_mask),
+      .repair_device_i        (repair_write_device),
+      .newer_open_set_i       (newer_open_set),
+      .validate_i             (ring_validate),
+      .discard_i              (ring_discard),
+      .free_valid_i           (drain_journal_free_valid_i),
+      .free_count_i           (drain_journal_free_count_i),
+      .rings_i                (rings),
+      .tags_o                 (tags),
+      .check_open_error_o     (tag_check_open_error),
+      .check_validated_error_o(tag_check_validated_error),
+      .check_word_addr_o      (tag_check_word_addr),
+      .repair_candidate_o     (repair_candidate),
+      .state_error_o          (state_error)
   );
 
   srr_journal_inflight #(
@@ -760,9 +760,9 @@ module srr_journal
       .selftest_verdict_o(journal_apb_selftest_repair_o)
   );
 
-  // Hold requests from the cycle a validated tag fails its parity until its repair ends, and
+  // Hold requests from the cycle a validated tag fails its check until its repair ends, and
   // hold the drain's frees of the ring while the repair runs
-  assign tags_unsettled = repair_busy | parity_validated_error;
+  assign tags_unsettled = repair_busy | tag_check_validated_error;
   assign journal_drain_free_hold_o = repair_busy;
 
   // Keep the ring pointers
@@ -849,10 +849,10 @@ module srr_journal
             ERR_JOURNAL_DOUBLE;
         error_d[ring].addr = {merge_q.info.word_addr, 2'b00};
         error_d[ring].syndrome = merge_syndrome;
-      end else if (parity_open_error[ring]) begin
+      end else if (tag_check_open_error[ring]) begin
         error_d[ring].valid = 1'b1;
         error_d[ring].cause = ERR_TAG_PARITY;
-        error_d[ring].addr  = {parity_word_addr[ring], 2'b00};
+        error_d[ring].addr  = {tag_check_word_addr[ring], 2'b00};
       end else if (repair_report_valid && (repair_report_ring == 1'(ring))) begin
         error_d[ring] = repair_report;
         repair_report_taken = 1'b1;

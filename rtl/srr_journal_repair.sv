@@ -117,7 +117,7 @@ module srr_journal_repair
 
   // Capture the macro output in the cycle after the grant, with the fields beside it. The
   // self-test word is loaded into the same register, so no mux sits between it and the decoder,
-  // whose output feeds the parity of every tag field.
+  // whose output feeds the tag encoder of the write-back.
   always_ff @(posedge clk_i) begin
     if (selftest_i.enable) begin
       code_q <= selftest_i.code;

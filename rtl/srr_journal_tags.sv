@@ -30,9 +30,9 @@ module srr_journal_tags
     input  logic           [ NumContexts-1:0][2:0] free_count_i,
     input  srr_ring_t      [ NumContexts-1:0]      rings_i,
     output srr_tag_t       [JournalDepth-1:0]      tags_o,
-    output logic           [ NumContexts-1:0]      parity_open_error_o,
-    output logic           [ NumContexts-1:0]      parity_validated_error_o,
-    output srr_word_addr_t [ NumContexts-1:0]      parity_word_addr_o,
+    output logic           [ NumContexts-1:0]      check_open_error_o,
+    output logic           [ NumContexts-1:0]      check_validated_error_o,
+    output srr_word_addr_t [ NumContexts-1:0]      check_word_addr_o,
     output logic           [JournalDepth-1:0]      repair_candidate_o,
     output logic           [ NumContexts-1:0]      state_error_o
 );
@@ -40,44 +40,51 @@ module srr_journal_tags
   localparam int unsigned RingDepthSplit = JournalDepth / NumBanks;
   localparam int unsigned Rows = JournalDepth / NumBanks;
 
-  logic           [JournalDepth-1:0]                   written_q;
-  logic           [JournalDepth-1:0]                   validated_q;
-  logic           [JournalDepth-1:0]                   newer_open_q;
-  logic           [JournalDepth-1:0]                   newer_validated_q;
-  srr_word_addr_t [JournalDepth-1:0]                   word_addr_q;
-  srr_strb_t      [JournalDepth-1:0]                   mask_q;
-  logic           [JournalDepth-1:0]                   device_q;
-  logic           [JournalDepth-1:0]                   parity_q;
+  logic           [ JournalDepth-1:0]                    written_q;
+  logic           [ JournalDepth-1:0]                    validated_q;
+  logic           [ JournalDepth-1:0]                    newer_open_q;
+  logic           [ JournalDepth-1:0]                    newer_validated_q;
+  srr_word_addr_t [ JournalDepth-1:0]                    word_addr_q;
+  srr_strb_t      [ JournalDepth-1:0]                    mask_q;
+  logic           [ JournalDepth-1:0]                    device_q;
+  logic           [ JournalDepth-1:0][TagCheckWidth-1:0] check_q;
 
-  logic           [JournalDepth-1:0]                   slot_ring;
-  logic           [JournalDepth-1:0]                   land_here;
-  logic           [JournalDepth-1:0]                   freed;
-  logic           [JournalDepth-1:0]                   parity_error;
-  logic           [JournalDepth-1:0]                   state_mismatch;
-  logic           [JournalDepth-1:0]                   repair_here;
-  srr_word_addr_t                                      field_word_addr;
-  srr_strb_t                                           field_mask;
-  logic                                                field_device;
-  logic                                                field_parity;
+  logic           [ JournalDepth-1:0]                    slot_ring;
+  logic           [ JournalDepth-1:0]                    land_here;
+  logic           [ JournalDepth-1:0]                    freed;
+  logic           [ JournalDepth-1:0]                    check_error;
+  logic           [ JournalDepth-1:0]                    state_mismatch;
+  logic           [ JournalDepth-1:0]                    repair_here;
+  srr_word_addr_t                                        field_word_addr;
+  srr_strb_t                                             field_mask;
+  logic                                                  field_device;
+  logic           [TagCheckWidth-1:0]                    field_check;
 
-  srr_slot_t      [ NumContexts-1:0]                   position_mask;
-  logic           [ NumContexts-1:0][JournalDepth-1:0] occupied_range;
-  logic           [ NumContexts-1:0][JournalDepth-1:0] validated_range;
-  logic           [ NumContexts-1:0][JournalDepth-1:0] freed_range;
-  logic           [JournalDepth-1:0]                   slot_occupied;
-  logic           [JournalDepth-1:0]                   slot_validated;
+  srr_slot_t      [  NumContexts-1:0]                    position_mask;
+  logic           [  NumContexts-1:0][ JournalDepth-1:0] occupied_range;
+  logic           [  NumContexts-1:0][ JournalDepth-1:0] validated_range;
+  logic           [  NumContexts-1:0][ JournalDepth-1:0] freed_range;
+  logic           [ JournalDepth-1:0]                    slot_occupied;
+  logic           [ JournalDepth-1:0]                    slot_validated;
 
-  logic           [    NumBanks-1:0]                   bank_parity_open;
-  logic           [    NumBanks-1:0]                   bank_parity_validated;
-  logic           [    NumBanks-1:0]                   bank_state_error;
-  srr_word_addr_t [    NumBanks-1:0]                   bank_parity_word_addr;
+  logic           [     NumBanks-1:0]                    bank_check_open;
+  logic           [     NumBanks-1:0]                    bank_check_validated;
+  logic           [     NumBanks-1:0]                    bank_state_error;
+  srr_word_addr_t [     NumBanks-1:0]                    bank_check_word_addr;
 
   // Share one field write between the insert landing and the tag repair, which never write
   // in the same cycle
   assign field_word_addr = repair_valid_i ? repair_word_addr_i : land_word_addr_i;
   assign field_mask = repair_valid_i ? repair_mask_i : land_mask_i;
   assign field_device = repair_valid_i ? repair_device_i : land_device_i;
-  assign field_parity = srr_tag_parity(field_word_addr, field_mask, field_device);
+
+  srr_hsiao_enc #(
+      .InfoWidth (TagInfoWidth),
+      .CheckWidth(TagCheckWidth)
+  ) u_field_enc (
+      .info_i ({field_word_addr, field_mask, field_device}),
+      .check_o(field_check)
+  );
 
   // Place every slot in its ring
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_place
@@ -210,11 +217,11 @@ module srr_journal_tags
 
   // Write the address fields through a clock gate per entry
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_fields
-    logic           field_clk;
-    srr_word_addr_t word_addr_field_q;
-    srr_strb_t      mask_field_q;
-    logic           device_field_q;
-    logic           parity_field_q;
+    logic                               field_clk;
+    srr_word_addr_t                     word_addr_field_q;
+    srr_strb_t                          mask_field_q;
+    logic                               device_field_q;
+    logic           [TagCheckWidth-1:0] check_field_q;
 
     srr_clock_gate u_clock_gate (
         .clk_i        (clk_i),
@@ -227,13 +234,13 @@ module srr_journal_tags
       word_addr_field_q <= field_word_addr;
       mask_field_q <= field_mask;
       device_field_q <= field_device;
-      parity_field_q <= field_parity;
+      check_field_q <= field_check;
     end
 
     assign word_addr_q[slot] = word_addr_field_q;
     assign mask_q[slot] = mask_field_q;
     assign device_q[slot] = device_field_q;
-    assign parity_q[slot] = parity_field_q;
+    assign check_q[slot] = check_field_q;
   end
 
   // Compare the request against every entry of its ring
@@ -242,14 +249,23 @@ module srr_journal_tags
         (word_addr_q[slot] == compare_word_addr_i);
   end
 
-  // Check the tag parity of every written entry
-  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_parity
-    assign parity_error[slot] = written_q[slot] && (parity_q[slot] != srr_tag_parity(
-        word_addr_q[slot], mask_q[slot], device_q[slot]
-    ));
+  // Check the tag code of every written entry. Any nonzero syndrome is an error, since the repair
+  // corrects from the SRAM word's code and not from this one.
+  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_check
+    logic [TagCheckWidth-1:0] stored_encoded;
+
+    srr_hsiao_enc #(
+        .InfoWidth (TagInfoWidth),
+        .CheckWidth(TagCheckWidth)
+    ) u_check_enc (
+        .info_i ({word_addr_q[slot], mask_q[slot], device_q[slot]}),
+        .check_o(stored_encoded)
+    );
+
+    assign check_error[slot] = written_q[slot] && (stored_encoded != check_q[slot]);
 
     // Repair a validated entry unless its free takes it away at this edge
-    assign repair_candidate_o[slot] = parity_error[slot] && validated_q[slot] && !freed[slot] &&
+    assign repair_candidate_o[slot] = check_error[slot] && validated_q[slot] && !freed[slot] &&
         !clear_i;
   end
 
@@ -259,18 +275,18 @@ module srr_journal_tags
   // Reduce the checks per bank with OR trees, then give each ring the banks it owns. Several
   // failing entries OR their addresses together, while one upset names its entry.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_reduce
-    logic [Rows-1:0] bank_parity_error;
+    logic [Rows-1:0] bank_check_error;
     logic [Rows-1:0] bank_validated;
     logic [Rows-1:0] bank_state_mismatch;
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
-      assign bank_parity_error[row] = parity_error[row*NumBanks+bank];
+      assign bank_check_error[row] = check_error[row*NumBanks+bank];
       assign bank_validated[row] = validated_q[row*NumBanks+bank];
       assign bank_state_mismatch[row] = state_mismatch[row*NumBanks+bank];
     end
 
-    assign bank_parity_open[bank] = |(bank_parity_error & ~bank_validated);
-    assign bank_parity_validated[bank] = |(bank_parity_error & bank_validated);
+    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated);
+    assign bank_check_validated[bank] = |(bank_check_error & bank_validated);
     assign bank_state_error[bank] = |bank_state_mismatch;
 
     for (genvar bit_index = 0; bit_index < WordAddrWidth; bit_index++) begin : g_address
@@ -278,22 +294,22 @@ module srr_journal_tags
       for (genvar row = 0; row < Rows; row++) begin : g_row
         assign address_bit[row] = word_addr_q[row*NumBanks+bank][bit_index];
       end
-      assign bank_parity_word_addr[bank][bit_index] = |(bank_parity_error & address_bit);
+      assign bank_check_word_addr[bank][bit_index] = |(bank_check_error & address_bit);
     end
   end
 
   // Lockstep ring 0 owns both banks, split ring r owns bank r
   always_comb begin
     if (mode_i == MODE_SPLIT) begin
-      parity_open_error_o = bank_parity_open;
-      parity_validated_error_o = bank_parity_validated;
-      parity_word_addr_o = bank_parity_word_addr;
+      check_open_error_o = bank_check_open;
+      check_validated_error_o = bank_check_validated;
+      check_word_addr_o = bank_check_word_addr;
       state_error_o = bank_state_error;
     end else begin
-      parity_open_error_o = {1'b0, |bank_parity_open};
-      parity_validated_error_o = {1'b0, |bank_parity_validated};
-      parity_word_addr_o[0] = bank_parity_word_addr[0] | bank_parity_word_addr[1];
-      parity_word_addr_o[1] = '0;
+      check_open_error_o = {1'b0, |bank_check_open};
+      check_validated_error_o = {1'b0, |bank_check_validated};
+      check_word_addr_o[0] = bank_check_word_addr[0] | bank_check_word_addr[1];
+      check_word_addr_o[1] = '0;
       state_error_o = {1'b0, |bank_state_error};
     end
   end
@@ -308,7 +324,7 @@ module srr_journal_tags
             newer_validated: newer_validated_q[slot],
             word_addr: word_addr_q[slot],
             mask: mask_q[slot],
-            parity: parity_q[slot]
+            check: check_q[slot]
         };
   end
 

@@ -28,6 +28,8 @@ package srr_pkg;
   localparam int unsigned JournalRamWidth = DataWidth + JournalCheckWidth;
   localparam int unsigned CheckpointCheckWidth = 7;
   localparam int unsigned CheckpointCodeWidth = DataWidth + CheckpointCheckWidth;
+  localparam int unsigned TagInfoWidth = WordAddrWidth + StrbWidth + 1;
+  localparam int unsigned TagCheckWidth = 7;
 
   // Drain
   localparam int unsigned DrainOutstanding = 8;
@@ -212,14 +214,14 @@ package srr_pkg;
 
   // Journal tag flops of one entry
   typedef struct packed {
-    logic           written;
-    logic           validated;
-    logic           device;
-    logic           newer_open;
-    logic           newer_validated;
-    srr_word_addr_t word_addr;
-    srr_strb_t      mask;
-    logic           parity;
+    logic                     written;
+    logic                     validated;
+    logic                     device;
+    logic                     newer_open;
+    logic                     newer_validated;
+    srr_word_addr_t           word_addr;
+    srr_strb_t                mask;
+    logic [TagCheckWidth-1:0] check;
   } srr_tag_t;
 
   // Ring pointers of one context, as positions in its ring
@@ -397,11 +399,6 @@ package srr_pkg;
       return position;
     end
     return {position[SlotWidth-2:0], ring};
-  endfunction
-
-  // Even parity over a tag's address, mask and device flag
-  function automatic logic srr_tag_parity(srr_word_addr_t word_addr, srr_strb_t mask, logic device);
-    return ^{word_addr, mask, device};
   endfunction
 
 endpackage

@@ -9,6 +9,7 @@ import sys
 CODES = [
     ("Journal", 67, 8),
     ("Checkpoint", 32, 7),
+    ("Tag", 35, 7),
 ]
 
 

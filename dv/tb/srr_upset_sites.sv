@@ -62,14 +62,14 @@ module srr_upset_sites
     end
   end
 
-  // Journal tag fields: word address, mask, device flag and parity, from bit 0 up. The flops
+  // Journal tag fields: word address, mask, device flag and check bit 0, from bit 0 up. The flops
   // belong to the block's own processes, so a flip is a force released a moment later, which
   // leaves the flipped value in the flop until its next write.
   for (genvar slot = 0; slot < JournalEntries; slot++) begin : g_tag
     srr_word_addr_t word_addr;
     srr_strb_t mask;
     logic device;
-    logic parity;
+    logic [TagCheckWidth-1:0] check;
     always @(tag_requests) begin
       if (tag_slot == slot) begin
         word_addr = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q ^
@@ -78,17 +78,17 @@ module srr_upset_sites
               tag_mask[WordAddrWidth+:StrbWidth];
         device = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q ^
               tag_mask[WordAddrWidth+StrbWidth];
-        parity = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q ^
-              tag_mask[WordAddrWidth+StrbWidth+1];
+        check = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].check_field_q ^
+              TagCheckWidth'(tag_mask[WordAddrWidth+StrbWidth+1]);
         force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q = word_addr;
         force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q = mask;
         force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q = device;
-        force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q = parity;
+        force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].check_field_q = check;
         #1ns;
         release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q;
         release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q;
         release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q;
-        release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].parity_field_q;
+        release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].check_field_q;
       end
     end
   end

@@ -9,3 +9,7 @@ lint_off -rule UNUSEDPARAM -file "*srr_pkg.sv" -match "*AxiBurstFixed*"
 
 // Checkers sample the asynchronous reset in disable iff, which Verilator reports as a mixed use
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+
+// The tag code is checked by encoding the stored fields again, so the RTL reads only its rows;
+// the generated column table stays as the definition of the code that the testbench uses
+lint_off -rule UNUSEDPARAM -file "*srr_hsiao_pkg.sv" -match "*HsiaoTagColumns*"

@@ -58,6 +58,16 @@ module srr_drain_tb_journal
     return check;
   endfunction
 
+  // Tag check bits from the rows of the tag code
+  function automatic logic [TagCheckWidth-1:0] encode_tag(srr_word_addr_t word_addr,
+                                                          srr_strb_t mask, logic device);
+    logic [TagCheckWidth-1:0] check;
+    for (int row = 0; row < TagCheckWidth; row++) begin
+      check[row] = ^({word_addr, mask, device} & srr_hsiao_pkg::HsiaoTagRows[row]);
+    end
+    return check;
+  endfunction
+
   function automatic int unsigned space(int unsigned ring);
     return ring_size() - (tail[ring] - head[ring]);
   endfunction
@@ -95,7 +105,7 @@ module srr_drain_tb_journal
         newer_validated: 1'b0,
         word_addr: code.info.word_addr,
         mask: code.info.mask,
-        parity: srr_tag_parity(word_addr, mask, device)
+        check: encode_tag(word_addr, mask, device)
     };
     data_q[slot] = code.info.data;
     check_q[slot] = code.check;

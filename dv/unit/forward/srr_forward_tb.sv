@@ -314,7 +314,8 @@ module srr_forward_tb
       tags[slot].newer_validated = entry[slot].newer_validated;
       tags[slot].word_addr = entry[slot].word_addr;
       tags[slot].mask = entry[slot].mask;
-      tags[slot].parity = srr_tag_parity(entry[slot].word_addr, entry[slot].mask, 1'b0);
+      // Forwarding does not read the tag check bits
+      tags[slot].check = '0;
     end
   end
 
