@@ -77,7 +77,7 @@ Units
      - ``srr_journal.sv``, ``srr_journal_tags.sv``, ``srr_journal_ring.sv``,
        ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``, ``srr_journal_repair.sv``
      - 128 tag entries in flops, two data banks, the request pipeline with its two-stage match,
-       the in-flight store table, ring pointers, flash validate and discard, tag parity and tag
+       the in-flight store table, ring pointers, flash validate and discard, tag check and tag
        repair, the state cross-check and the bank arbiters.
    * - Load forwarding
      - ``srr_forward.sv``, ``srr_forward_select.sv``, ``srr_forward_bank.sv``,
@@ -139,8 +139,8 @@ journal clears its rings when it sees the mode change.
      - Ring c of 64 entries in bank c
    * - Errors checked
      - Commit compare, AXI request compare, both parity inputs, both pending-store queues, ECC,
-       tag parity, journal state
-     - The core's parity input and pending-store queue, ECC, tag parity, journal state
+       tag check, journal state
+     - The core's parity input and pending-store queue, ECC, tag check, journal state
    * - Checkpoint
      - File c is written from core c's aligned records and both files flip at the VP. File 0
        restores both cores and is copied into file 1 during the restore.
@@ -276,10 +276,18 @@ macro output.
 Tag repair
 ~~~~~~~~~~
 
-The parity of every written tag is checked in every cycle. A parity error in an open entry is
-reported as an error in open data in each cycle until the rollback discards the entry. A parity
-error in a validated entry starts a repair in ``srr_journal_repair.sv``, one entry at a time, the
-lowest slot first. R below is the first cycle in which the flipped tag is visible.
+Each tag holds 7 check bits of the (42,35) Hsiao code next to its word address, mask and device
+flag. One encoder in ``srr_journal_tags.sv`` computes them from the fields of a landing insert or
+a repair write-back. Every written tag is checked in every cycle by its own encoder, whose output
+is compared with the stored check bits, so no correcting decoder sits in any entry. The check of
+an entry is an XOR of 16 inputs per check bit followed by a 7-input OR, and feeds the per-bank OR
+trees of the error reports. The report of an open entry is registered in the journal's error
+stage, while the repair request of a validated entry holds the ring's requests in the same cycle.
+
+A check error in an open entry is reported as an error in open data in each cycle until the
+rollback discards the entry. A check error in a validated entry starts a repair in
+``srr_journal_repair.sv``, one entry at a time, the lowest slot first. R below is the first cycle
+in which the flipped tag is visible.
 
 .. list-table:: Tag repair
    :header-rows: 1
@@ -299,7 +307,7 @@ lowest slot first. R below is the first cycle in which the flipped tag is visibl
      - The macro output and the address, mask and device flops are registered.
    * - R+3
      - The (75,67) code word is decoded. A clean or corrected word writes its address, mask and
-       device flag with a new parity bit back into the tag flops at the end of the cycle, unless
+       device flag with new check bits back into the tag flops at the end of the cycle, unless
        an insert lands in that cycle, which delays the write by one cycle. An uncorrectable word
        leaves the entry as it is and the repair stops for good.
    * - R+4
@@ -314,7 +322,8 @@ write-back, the entry cannot be freed and reallocated under it. Assertions in
 ``srr_journal_checker.sv`` check this (``a_repair_keeps_allocation``,
 ``a_repair_writes_own_allocation``), together with the held frees, lookups and intake. Reads that
 forwarding or the drain already had in flight use the flopped fields too, and their decoders
-correct the flipped bit as a single error in validated data.
+correct one flipped field bit as a single error in validated data or report two as a double
+error, which escalates as the repair does. Flipped check bits do not reach those decoders.
 
 Load forwarding
 ---------------
@@ -713,7 +722,7 @@ Where the rules sit
        ``srr_journal_checker.sv``
    * - In-flight store table, newest store per lane by age
      - ``srr_journal_inflight.sv``
-   * - Tag parity and the w/v cross-check against the pointers
+   * - Tag check and the w/v cross-check against the pointers
      - ``srr_journal_tags.sv``, ``srr_journal_ring.sv``
    * - Tag repair, with lookups, intake and frees held while it runs
      - ``srr_journal_repair.sv``, ``srr_journal.sv``, ``srr_drain.sv``, assertions

@@ -506,7 +506,9 @@ context:
 A context therefore has at most one open entry per word address, and an epoch drains as its
 entries in allocation order, each carrying the newest bytes of its word in that epoch. Stores that
 coalesce within one epoch reach memory as one write. Each entry is protected by a (75,67) Hsiao
-SEC-DED code over word address, mask, device flag and data, and each tag has a parity bit.
+SEC-DED code over word address, mask, device flag and data. The tag flops of each entry carry
+their own 7 check bits of a (42,35) Hsiao code over word address, mask and device flag, so that
+every flip of one or two of the 42 tag bits is detected (`Tag errors`_).
 
 When the ring holds WATERMARK entries or more and the open epoch is not empty, the watermark
 trigger asks for an early VP. The VP is taken even while the core waits at AWREADY on a full
@@ -756,7 +758,7 @@ Every error is classed by whether it hit open (unvalidated) or validated data or
    * - Journal ECC, double bit (6)
      - Rollback
      - Escalation
-   * - Tag parity (7)
+   * - Tag check (7)
      - Rollback
      - Tag repair, or escalation if the repair decode is uncorrectable
    * - Checkpoint ECC (8)
@@ -783,6 +785,40 @@ high in cycle t is flagged together with the commit record that the core present
 that is, in the cycle in which that record reaches the aligned stream (t+1, or t+3 for core 0 in
 lockstep). No VP of the context can be taken in that cycle, so the record of cycle t always
 belongs to the epoch that the error discards.
+
+Tag errors
+~~~~~~~~~~
+
+The tag of every written entry is checked in every cycle: its word address, mask and device flag
+are encoded again and compared with its 7 check bits. Any difference is a tag error (cause 7).
+The columns of the 35 info bits are the constant table ``HsiaoTagColumns`` of ``srr_hsiao_pkg``,
+with the device flag at info bit 0, the mask at bits 4:1 and the word address at bits 34:5, and
+check bit k has the column with only bit k set. One or two flipped bits anywhere in the 42 tag
+bits therefore always give a tag error.
+
+A tag error in an open entry is reported in each cycle until the rollback discards the entry. A
+tag error in a validated entry starts the tag repair, which decodes the entry with the (75,67)
+journal code, taking the word address, mask and device flag from the tag flops and the data and
+check bits from the SRAM word. The tag's own check bits are not part of that code word.
+
+.. list-table:: Tag repair outcome in a validated entry
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Flipped tag bits
+     - Outcome
+   * - Check bits only (one or two)
+     - Clean decode. The fields are written back with new check bits, and cause 7 is logged as
+       corrected with the entry's address.
+   * - One field bit, with or without one check bit
+     - Corrected decode. The corrected fields are written back with new check bits, and cause 7
+       is logged as corrected with the corrected address.
+   * - Two field bits
+     - Uncorrectable decode. The tag is left as it is, and cause 7 escalates with the address
+       held in the tag flops.
+
+A flipped bit of the entry's SRAM word adds to the flipped field bits, so one flipped field bit
+together with one flipped SRAM bit also escalates.
 
 Retry limit
 ~~~~~~~~~~~
@@ -919,7 +955,7 @@ Requests that meet
    * - A drain, a load lookup and an insert on one SRAM bank in one cycle
      - The bank serves one access per cycle. The order of service is free, but the drain is
        never starved while the journal is full, and no result changes.
-   * - A tag parity error in a validated entry while loads, stores and the drain use its ring
+   * - A tag check error in a validated entry while loads, stores and the drain use its ring
      - The ring's requests wait until the tag has been repaired, and so does the freeing of any
        of its entries by a B response, so BREADY of the memory port may stay low for a few
        cycles. No result changes. An entry freed in the cycle of the upset is not repaired.
@@ -1016,7 +1052,7 @@ Offset Name                 Access Reset        Description
 0x250  CNT_RB_STORE         CNT    0x0000_0000  Rollbacks, pending-store check (cause 4)
 0x254  CNT_RB_JSINGLE       CNT    0x0000_0000  Rollbacks, single ECC error in open entry (cause 5)
 0x258  CNT_RB_JDOUBLE       CNT    0x0000_0000  Rollbacks, double ECC error in open entry (cause 6)
-0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag parity in open entry (cause 7)
+0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag check in open entry (cause 7)
 0x260  CNT_RB_CHECKPOINT    CNT    0x0000_0000  Rollbacks, checkpoint log ECC (cause 8)
 0x274  CNT_RB_REPLAY        CNT    0x0000_0000  Rollbacks, device replay mismatch (cause 13)
 0x280  CNT_CORRECTED        CNT    0x0000_0000  Cycles with a corrected error in validated data
@@ -1190,7 +1226,7 @@ Code  Name                   Source
 4     STORE_CHECK            Pending-store check
 5     JOURNAL_SINGLE         Journal ECC, single bit
 6     JOURNAL_DOUBLE         Journal ECC, double bit
-7     TAG_PARITY             Journal tag parity
+7     TAG_PARITY             Journal tag check bits
 8     CHECKPOINT_ECC         Checkpoint ECC
 9     JOURNAL_STATE          Journal written and validated bits against the pointers
 10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write

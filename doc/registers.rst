@@ -85,7 +85,7 @@ Offset Name                 Access Reset        Description
 0x250  CNT_RB_STORE         CNT    0x0000_0000  Rollbacks, pending-store check (cause 4)
 0x254  CNT_RB_JSINGLE       CNT    0x0000_0000  Rollbacks, single ECC error in open entry (cause 5)
 0x258  CNT_RB_JDOUBLE       CNT    0x0000_0000  Rollbacks, double ECC error in open entry (cause 6)
-0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag parity in open entry (cause 7)
+0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag check in open entry (cause 7)
 0x260  CNT_RB_CHECKPOINT    CNT    0x0000_0000  Rollbacks, checkpoint log ECC (cause 8)
 0x274  CNT_RB_REPLAY        CNT    0x0000_0000  Rollbacks, device replay mismatch (cause 13)
 0x280  CNT_CORRECTED        CNT    0x0000_0000  Cycles with a corrected error in validated data
@@ -260,7 +260,7 @@ Code  Name                   Source
 4     STORE_CHECK            Pending-store check
 5     JOURNAL_SINGLE         Journal ECC, single bit
 6     JOURNAL_DOUBLE         Journal ECC, double bit
-7     TAG_PARITY             Journal tag parity
+7     TAG_PARITY             Journal tag check bits
 8     CHECKPOINT_ECC         Checkpoint ECC
 9     JOURNAL_STATE          Journal written and validated bits against the pointers
 10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write
