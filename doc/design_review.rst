@@ -4,7 +4,8 @@ Sioule-RRU design review
 The architecture plan was checked by a review of the plan before design work began. Each finding
 R1 to R14 below names a case that broke the plan, its severity, the change made to the plan or the
 reason for none, and the test or run that covers it. Cases S1 to S5 come from a second review of
-the plan. Where the RTL does not have the fix yet, the row says so.
+the plan, and T1 from the review of a later change to the tag protection. Where the RTL does not
+have the fix yet, the row says so.
 
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
@@ -265,6 +266,19 @@ Findings
        (``srr_commit_if.sv``).
      - ``make unit-coreside`` passes. It detects a store commit with no AXI store and checks that
        the queue never reads empty in the cycle of a failing store check.
+   * - T1
+     - Two flipped tag bits of an open journal entry pass the tag parity bit. Loads of that word
+       miss the entry and return older data from memory until the drain's decode escalates. Two
+       flipped tag bits of a validated entry already read by the drain go unseen.
+     - High
+     - The parity bit is replaced by 7 check bits of a (42,35) Hsiao code over word address,
+       mask and device flag. Each entry compares its stored check bits with an encoder of its
+       fields, so every single and double flip of the 42 bits is a tag error. The tag repair
+       writes new check bits with the corrected fields, and two flipped field bits make its
+       decode uncorrectable, which escalates (``srr_journal_tags.sv``).
+     - ``make unit-journal``: every pair of tag bits in an open entry, every single bit and every
+       pair with a check bit in a validated entry (repaired, check bits compared), and every
+       pair of field bits in a validated entry (escalation). ``campaign_ci``.
 
 Runs
 ----

@@ -7,6 +7,7 @@ module srr_journal_tb;
 
   localparam int unsigned DeviceWords = 3;
   localparam int unsigned LookupDepth = 2;
+  localparam int unsigned TagBits = TagInfoWidth + TagCheckWidth;
 
   typedef struct {
     logic           write;
@@ -201,7 +202,8 @@ module srr_journal_tb;
   request_t directed_queue[$];
   srr_slot_t inject_slot;
   int unsigned inject_bit;
-  event inject_parity;
+  logic [TagBits-1:0] inject_mask;
+  event inject_tag;
   event inject_address;
   logic free_block;
   logic directed_free;
@@ -1161,11 +1163,14 @@ module srr_journal_tb;
     quiesce();
   endtask
 
-  // Flip the parity flop of one tag entry
+  // Flip tag bits of one entry: word address, mask, device flag and check bits from bit 0 up
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_inject
-    always @(inject_parity) begin
+    always @(inject_tag) begin
       if (inject_slot == SlotWidth'(slot)) begin
-        dut.u_tags.g_fields[slot].parity_field_q = !dut.u_tags.g_fields[slot].parity_field_q;
+        dut.u_tags.g_fields[slot].word_addr_field_q ^= inject_mask[WordAddrWidth-1:0];
+        dut.u_tags.g_fields[slot].mask_field_q ^= inject_mask[WordAddrWidth+:StrbWidth];
+        dut.u_tags.g_fields[slot].device_field_q ^= inject_mask[TagInfoWidth-1];
+        dut.u_tags.g_fields[slot].check_field_q ^= inject_mask[TagInfoWidth+:TagCheckWidth];
       end
     end
   end
@@ -1219,7 +1224,8 @@ module srr_journal_tb;
 
   // Wait for the error of ring 0 and compare it
   task automatic expect_error(srr_error_cause_e cause, logic validated, srr_word_addr_t word_addr,
-                              string name, logic uncorrectable = 1'b0, logic check_addr = 1'b1);
+                              string name, logic uncorrectable = 1'b0, logic check_addr = 1'b1,
+                              logic verbose = 1'b1);
     int unsigned guard;
     guard = 0;
     while (!error_seen && guard < 20) begin
@@ -1245,7 +1251,7 @@ module srr_journal_tb;
              word_addr, 2'b00
            }
            ));
-    end else begin
+    end else if (verbose) begin
       $display("journal: %s reported as %s", name, cause.name());
     end
     error_seen = 1'b0;
@@ -1291,32 +1297,38 @@ module srr_journal_tb;
     pulse_sequencer(1'b0, 1'b1);
     expect_quiet("double error after the discard");
 
-    // Report a tag parity error in an open entry until it is discarded
+    // Report a tag check error in an open entry until it is discarded
     word_addr = srr_word_addr_t'(32'h610);
     slot = position_slot(1'b0, model_tail[0]);
     send_store(word_addr, 4'b0110, 32'h0055_6600);
     error_seen  = 1'b0;
     inject_slot = slot;
-    ->inject_parity;
-    expect_error(ERR_TAG_PARITY, 1'b0, word_addr, "tag parity in an open entry");
+    inject_mask = TagBits'(1) << TagInfoWidth;
+    ->inject_tag;
+    expect_error(ERR_TAG_PARITY, 1'b0, word_addr, "tag check bit in an open entry");
     step();
     if (!errors[0].valid) begin
-      fail("tag parity in an open entry: report did not persist");
+      fail("tag check bit in an open entry: report did not persist");
     end
     pulse_sequencer(1'b0, 1'b1);
-    expect_quiet("tag parity after the discard");
+    expect_quiet("tag check bit after the discard");
 
-    // Repair a flipped parity bit of a validated entry
+    // Repair a flipped check bit of a validated entry
     word_addr = srr_word_addr_t'(32'h620);
     slot = position_slot(1'b0, model_tail[0]);
     send_store(word_addr, 4'b1111, 32'hcafe_f00d);
     pulse_sequencer(1'b1, 1'b0);
     error_seen  = 1'b0;
     inject_slot = slot;
-    ->inject_parity;
-    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "tag parity bit in a validated entry");
-    expect_quiet("tag parity bit repaired");
+    inject_mask = TagBits'(1) << TagInfoWidth;
+    ->inject_tag;
+    expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "tag check bit in a validated entry");
+    expect_quiet("tag check bit repaired");
     check_ring(1'b0);
+
+    tag_double_open();
+    tag_single_validated();
+    tag_double_validated_repaired();
 
     repair_with_waiting_load();
 
@@ -1332,6 +1344,7 @@ module srr_journal_tb;
     repair_around_free(1'b0);
     repair_around_free(1'b1);
     repair_uncorrectable();
+    tag_double_validated_escalated();
     expect_errors = 1'b0;
   endtask
 
@@ -1519,6 +1532,202 @@ module srr_journal_tb;
     if (!free_hold[0]) begin
       fail("uncorrectable repair decode: frees of the ring are not held");
     end
+  endtask
+
+  // Tag check bits from the code's columns, independent of the design's encoder. The info bits
+  // are the device flag (bit 0), the mask (bits 4:1) and the word address (bits 34:5).
+  function automatic logic [TagCheckWidth-1:0] tag_check_bits(srr_word_addr_t word_addr,
+                                                              srr_strb_t mask, logic device);
+    logic [ TagInfoWidth-1:0] info;
+    logic [TagCheckWidth-1:0] result;
+    info   = {word_addr, mask, device};
+    result = '0;
+    for (int position = 0; position < int'(TagInfoWidth); position++) begin
+      if (info[position]) begin
+        result ^= srr_hsiao_pkg::HsiaoTagColumns[position];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TagBits-1:0] tag_pair(int unsigned first, int unsigned second);
+    return (TagBits'(1) << first) | (TagBits'(1) << second);
+  endfunction
+
+  task automatic flip_tag(srr_slot_t slot, logic [TagBits-1:0] mask);
+    inject_slot = slot;
+    inject_mask = mask;
+    ->inject_tag;
+  endtask
+
+  // Compare a repaired tag with the stored fields and their code
+  task automatic check_tag(srr_slot_t slot, srr_word_addr_t word_addr, srr_strb_t mask,
+                           string name);
+    if (tags[slot].word_addr != word_addr || tags[slot].mask != mask || tags[slot].device ||
+        tags[slot].check != tag_check_bits(
+            word_addr, mask, 1'b0
+        )) begin
+      fail($sformatf(
+           "%s: tag holds %h %b %b check %b, expected %h %b 0 check %b",
+           name,
+           tags[slot].word_addr,
+           tags[slot].mask,
+           tags[slot].device,
+           tags[slot].check,
+           word_addr,
+           mask,
+           tag_check_bits(
+               word_addr, mask, 1'b0
+           )
+           ));
+    end
+  endtask
+
+  // Flip every pair of tag bits, check bits included, in an open entry
+  task automatic tag_double_open();
+    srr_slot_t      slot;
+    srr_word_addr_t word_addr;
+    int unsigned    pairs;
+    string          name;
+    $display("journal: double tag flips in an open entry");
+    pairs = 0;
+    for (int first = 0; first < int'(TagBits); first++) begin
+      for (int second = first + 1; second < int'(TagBits); second++) begin
+        name = $sformatf("tag bits %0d and %0d in an open entry", first, second);
+        word_addr = srr_word_addr_t'(30'h15a5_c3c0 ^ 30'(pairs));
+        slot = position_slot(1'b0, model_tail[0]);
+        send_store(word_addr, 4'b0101, 32'h0a0b_0c0d);
+        error_seen = 1'b0;
+        skip_ring_checks = 1'b1;
+        flip_tag(slot, tag_pair(first, second));
+
+        // The logged address is the flopped one, so compare it only when no address bit flipped
+        expect_error(ERR_TAG_PARITY, 1'b0, word_addr, name, 1'b0, first >= int'(WordAddrWidth),
+                     1'b0);
+        step();
+        if (!errors[0].valid || errors[0].cause != ERR_TAG_PARITY) begin
+          fail($sformatf("%s: report did not persist", name));
+        end
+        pulse_sequencer(1'b0, 1'b1);
+        expect_quiet(name);
+        skip_ring_checks = 1'b0;
+        pairs++;
+      end
+    end
+    check_ring(1'b0);
+    $display("journal: %0d double tag flips in open entries reported", pairs);
+  endtask
+
+  // Store and validate one entry with the drain stopped, so that only the repair reads it
+  task automatic store_validated(srr_word_addr_t word_addr, srr_strb_t mask, srr_word_t data,
+                                 output srr_slot_t slot);
+    set_traffic(0, 0, 0, 100, 0, 1);
+    slot = position_slot(1'b0, model_tail[0]);
+    send_store(word_addr, mask, data);
+    pulse_sequencer(1'b1, 1'b0);
+    error_seen = 1'b0;
+  endtask
+
+  // Drain the repaired entry, whose code word must now decode clean
+  task automatic drain_repaired(string name);
+    set_traffic(0, 0, 0, 100, 100, 1);
+    quiesce();
+    if (error_seen) begin
+      fail($sformatf("%s: error cause %0d while draining", name, error_first.cause));
+    end
+    error_seen = 1'b0;
+  endtask
+
+  // Repair a single flip of every tag bit, check bits included, of a validated entry
+  task automatic tag_single_validated();
+    srr_slot_t      slot;
+    srr_word_addr_t word_addr;
+    string          name;
+    $display("journal: single tag flips in a validated entry");
+    for (int position = 0; position < int'(TagBits); position++) begin
+      name = $sformatf("tag bit %0d in a validated entry", position);
+      word_addr = srr_word_addr_t'(30'h0a5a_3c30 + 30'(position));
+      store_validated(word_addr, 4'b1011, 32'h5151_0000 + position, slot);
+      skip_ring_checks = 1'b1;
+      flip_tag(slot, TagBits'(1) << position);
+      expect_error(ERR_TAG_PARITY, 1'b1, word_addr, name, 1'b0, 1'b1, 1'b0);
+      expect_quiet(name);
+      check_tag(slot, word_addr, 4'b1011, name);
+      skip_ring_checks = 1'b0;
+      check_ring(1'b0);
+      drain_repaired(name);
+    end
+    $display("journal: %0d single tag flips in validated entries repaired", TagBits);
+  endtask
+
+  // Repair a double flip that holds a check bit: the fields carry at most one error, which the
+  // repair decode corrects
+  task automatic tag_double_validated_repaired();
+    srr_slot_t      slot;
+    srr_word_addr_t word_addr;
+    int unsigned    pairs;
+    string          name;
+    $display("journal: double tag flips with a check bit in a validated entry");
+    pairs = 0;
+    for (int second = int'(TagInfoWidth); second < int'(TagBits); second++) begin
+      for (int first = 0; first < second; first++) begin
+        name = $sformatf("tag bits %0d and %0d in a validated entry", first, second);
+        word_addr = srr_word_addr_t'(30'h2c3c_5a50 ^ 30'(pairs));
+        store_validated(word_addr, 4'b0110, 32'h6262_0000 + pairs, slot);
+        skip_ring_checks = 1'b1;
+        flip_tag(slot, tag_pair(first, second));
+        expect_error(ERR_TAG_PARITY, 1'b1, word_addr, name, 1'b0, 1'b1, 1'b0);
+        expect_quiet(name);
+        check_tag(slot, word_addr, 4'b0110, name);
+        skip_ring_checks = 1'b0;
+        drain_repaired(name);
+        pairs++;
+      end
+    end
+    $display("journal: %0d double tag flips with a check bit repaired", pairs);
+  endtask
+
+  // Reset the block and the model, since an uncorrectable repair leaves its ring frozen
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_model();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    error_seen = 1'b0;
+    step();
+  endtask
+
+  // A double flip of the address, mask and device fields makes the repair decode uncorrectable
+  task automatic tag_double_validated_escalated();
+    srr_slot_t                    slot;
+    srr_word_addr_t               word_addr;
+    srr_word_addr_t               flopped;
+    logic           [TagBits-1:0] mask;
+    int unsigned                  pairs;
+    string                        name;
+    $display("journal: double tag flips of the fields in a validated entry");
+    pairs = 0;
+    for (int first = 0; first < int'(TagInfoWidth); first++) begin
+      for (int second = first + 1; second < int'(TagInfoWidth); second++) begin
+        name = $sformatf("tag bits %0d and %0d in a validated entry", first, second);
+        restart();
+        word_addr = srr_word_addr_t'(30'h3a53_0c5c ^ 30'(pairs));
+        mask = tag_pair(first, second);
+        flopped = word_addr ^ mask[WordAddrWidth-1:0];
+        store_validated(word_addr, 4'b1101, 32'h7373_0000 + pairs, slot);
+        skip_ring_checks = 1'b1;
+        flip_tag(slot, mask);
+        expect_error(ERR_TAG_PARITY, 1'b1, flopped, name, 1'b1, 1'b1, 1'b0);
+        repeat (4) step();
+        if (!free_hold[0]) begin
+          fail($sformatf("%s: frees of the ring are not held", name));
+        end
+        skip_ring_checks = 1'b0;
+        pairs++;
+      end
+    end
+    $display("journal: %0d double field flips in validated entries escalated", pairs);
   endtask
 
   initial begin
