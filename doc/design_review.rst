@@ -4,8 +4,10 @@ Sioule-RRU design review
 The architecture plan was checked by a review of the plan before design work began. Each finding
 R1 to R14 below names a case that broke the plan, its severity, the change made to the plan or the
 reason for none, and the test or run that covers it. Cases S1 to S5 come from a second review of
-the plan, and T1 from the review of a later change to the tag protection. Where the RTL does not
-have the fix yet, the row says so.
+the plan. Rows R15 to R25 come from a review of three later architecture changes (the epoch close
+after the VP, the drain stop in the error-flag cycle with withheld restarts, and the Hsiao code
+on the journal tags), each of which has a row of its own. Where the RTL does not have the fix
+yet, the row says so.
 
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
@@ -80,7 +82,8 @@ Findings
        INCR burst (``srr_drain_lane.sv``). The target is measured in both modes.
      - ``make unit-drain``: 0.988 beats per cycle in lockstep and 0.995 in split mode, checked
        against 0.9. ``make perf``: loss 0.74% in lockstep, but 3.08% in split mode, where the
-       watermark triggers most VPs. The split target is not met yet.
+       watermark triggers most VPs. After the epoch close change (R15) ``make perf`` measured
+       0.00% in both modes (see `Runs`_).
    * - R6
      - An upset in core 0's load address makes it read A' while core 1 asks for A. Core 1
        receives core 0's data, both commit the same wrong value, and nothing mismatches. A
@@ -266,19 +269,201 @@ Findings
        (``srr_commit_if.sv``).
      - ``make unit-coreside`` passes. It detects a store commit with no AXI store and checks that
        the queue never reads empty in the cycle of a failing store check.
-   * - T1
-     - Two flipped tag bits of an open journal entry pass the tag parity bit. Loads of that word
-       miss the entry and return older data from memory until the drain's decode escalates. Two
-       flipped tag bits of a validated entry already read by the drain go unseen.
+   * - R15
+     - Reviewed architecture change, epoch close after the VP. The earlier rule required the
+       in-flight store table to be empty at the VP. A store spends its port-queue cycle and three
+       cycles in the table, so at one store in four instructions the conditions seldom held, every
+       watermark VP ran into the write hold, and split mode lost about 3% of its commit rate to that
+       hold.
      - High
-     - The parity bit is replaced by 7 check bits of a (42,35) Hsiao code over word address,
-       mask and device flag. Each entry compares its stored check bits with an encoder of its
-       fields, so every single and double flip of the 42 bits is a tag error. The tag repair
-       writes new check bits with the corrected fields, and two flipped field bits make its
-       decode uncorrectable, which escalates (``srr_journal_tags.sv``).
-     - ``make unit-journal``: every pair of tag bits in an open entry, every single bit and every
-       pair with a check bit in a validated entry (repaired, check bits compared), and every
-       pair of field bits in a validated entry (escalation). ``campaign_ci``.
+     - The VP waits only until every store of the closing epoch has made its coalesce or allocate
+       decision. The journal keeps the validate pending until those stores have landed, takes no
+       store of the ring while it is pending, and ignores a discard that arrives then. Recomputed
+       for the commit rate: the ring's intake pauses 1 or 2 cycles per VP (longer only while the
+       bank is busy), which the 4-entry port queue absorbs at one store in four, so a VP still costs
+       no stall. A load in the window finds the closing stores in the in-flight table or as open
+       entries, which gives the same bytes. Findings R16 to R19 come from the review of this change.
+     - ``make perf`` (0.00% loss in both modes after the change, see `Runs`_). No test yet puts a
+       load, a device load, a rollback or an error into the close window, and the protocol models
+       section does not say that ``model/srr_pipeline.m`` has the pending validate.
+   * - R16
+     - Lockstep. At a VP in cycle t store M of the closing epoch is in the select stage. In t+1 and
+       t+2 its bank serves a drain read and a forwarding read, so M still waits in the write stage
+       in t+2. An error detected in t reaches the sequencer in t+1, and in t+2 the rollback drops
+       the context's stores in the insert pipeline and the in-flight table, as the Recovery
+       section of the interface specification says. M is dropped although its VP has been taken
+       and the restart PC lies past it, so M never reaches memory. The Conditions section of the
+       same document says that a rollback in the close window discards only the next epoch, and
+       the architecture description says only that the journal ignores the discard, not that the
+       squash spares closing stores. Whether a discard in the validate cycle itself counts as
+       arriving while the validate is pending is not stated either. Applied at that edge with
+       the old start, it would drop the closing entries the same way.
+     - High
+     - No design change. The journal ignores the discard of a ring for as long as its validate
+       is pending, the validate cycle included, at every stage from the select stage to the
+       in-flight table, and the next epoch's stores wait at the intake until that cycle, where a
+       discard drops them. The Recovery section of the interface specification now keeps the
+       stores of a closing epoch out of the squash, as its Conditions section does.
+     - No test yet. A directed test needs a VP with a store held in the write stage by bank
+       traffic and a parity error one cycle after it, with the reference model checking that the
+       store reaches memory.
+   * - R17
+     - Split mode, ring 0 empty and the drain idle. Core 0 stores to memory word M in cycle a and
+       issues a device load right behind it. M allocates a new entry and is in the select stage at
+       a+3, when the device trigger takes the VP. At a+4 M is in the write stage, so the ring count
+       (tail minus head) is still 0, and the device load finds the journal empty and the drain idle
+       and is released. Its read reaches memory a few cycles later, while M is validated at a+5 and
+       its AW leaves the memory port at a+11 at the earliest. The device read overtakes the earlier
+       store, which the device-load rule exists to prevent. In the same way the VP of a drain
+       handshake, taken while the last allocating store of an otherwise empty ring is still landing,
+       lets DRAINED rise before that store lands, and a mode change in the window then clears the
+       ring under it.
+     - High
+     - Needs a design change. The device-load release and DRAINED must also require that the ring
+       has no validate pending and no store of the context in the insert pipeline or the in-flight
+       table (allocation pointer equal to tail). The interface specification should say that the
+       journal of a context counts as empty only then.
+     - No test yet. A directed test needs a normal store and a device load back to back on an empty
+       ring, with the memory model checking that the device read follows the store's B.
+   * - R18
+     - RETRY_LIMIT 0. At a VP in cycle t store M is in the write stage, and a drain read holds its
+       bank for a cycle, so M lands at the end of t+1 and its entry E is validated at the end of
+       t+2. A single tag flip in E becomes visible in t+2, while E is written and not yet validated,
+       so it is reported as an error in open data. The rollback cannot discard E, because E belongs
+       to the epoch that the VP closed, yet it escalates with cause 11. With a higher limit it is a
+       rollback that discards nothing, counted in CNT_RB_TAG and in the retry count of the next
+       epoch, and E is repaired after the validate all the same. A single ECC error in E found by a
+       load in t+2 takes the same path.
+     - Low
+     - Needs a design change. While the validate of a ring is pending, every written entry of the
+       ring belongs to the closing epoch, so the tag check and the decoders should class errors in
+       such entries as errors in validated data, and the tag repair may start on them.
+     - No test yet. ``make unit-journal`` can place a tag flip and an SRAM flip in an entry that
+       lands after the VP.
+   * - R19
+     - The scrubber reads the dirty log slot of word k in cycle S and decodes a double error in S+1
+       (timed as the restore streamer). The sequencer sees the registered report only in S+2, and
+       the VP conditions do not include a scrub decode, so a VP taken in S or S+1 flips word k onto
+       the corrupted slot. The report, classed as an error in a log slot, then rolls back, and the
+       restore stream decodes the double error in the new checkpoint and escalates. The interface
+       specification lets an error flagged in the cycle of a VP win, so the expected outcome is a
+       rollback to the previous checkpoint and no reset.
+     - Medium
+     - Needs a design change. Add a scrub decode of a dirty log slot to the VP conditions, as for
+       the journal's open decodes, or keep the select bit of a word whose log slot is under scrub
+       from flipping until the verdict is known.
+     - No test yet. ``make unit-checkpoint`` can inject a double error into a dirty log slot and
+       raise a VP in the two cycles after the scrubber reads it.
+   * - R20
+     - Reviewed architecture change, drain stop in the error-flag cycle and withheld restarts.
+       Without it, an escalation is decided at D+2 while the drain can hand an AW to the memory
+       port at D+1, so an AWVALID rises after the flag. A second error reported in the cycle of
+       the last restore beat starts the beats again while the restart that the checkpoint has
+       registered still goes out, so a core restarts in the middle of a new restore.
+     - High
+     - The drain and the memory port's AW intake stop at D+1 from the OR of the registered reports,
+       before the escalation is decided, and resume in the next cycle after a rollback. A new
+       restore pulse withholds a restart that the checkpoint has already registered, and an abort
+       withholds core 1's pending restart in lockstep. Recomputed: recovery is D+25 in lockstep. A
+       second report at the last beat ends about 23 cycles after its detection by the restore
+       timing (22 measured). A report in core 0's restart cycle ends at most 26 cycles after its
+       detection, with a core that takes the full 2 cycles to halt. All are within 48. Each flag
+       costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R21 and R22
+       come from the review of this change.
+     - ``containment`` passes. ``restore_restart`` passes at the last beat in lockstep on core 1,
+       and its cases on core 0 and in split mode stop at the bench watchdog (see R11).
+       ``make unit-sequencer`` measures the last-beat case. No test yet for an AW in the memory
+       port's register slice at the flag.
+   * - R21
+     - Memory holds AWREADY low. AW a is presented on the memory port and the drain hands AW b to
+       the port's register slice in cycle D-1. In D a load decodes a double error in a validated
+       entry. The stop at D+1 takes nothing new, but when memory raises AWREADY, AW b follows AW a
+       with AWVALID staying high, and its beats follow, so a write that was not presented at the
+       flag issues after it. Also, the interface specification defines the flag as the cycle of
+       detection, while the stop acts one cycle later, so an AW handed to the port in D rises in
+       D+1. The repair outcome reaches the sequencer two cycles after its decode, so after an
+       uncorrectable repair an AWVALID can rise up to two cycles after the flag. An escalation on
+       a trap or SYSTEM record retired during the abort stops the drain only one cycle after its
+       decision, as the architecture description states, so AWs handed over between the
+       rollback's flag and that cycle also issue after the flag.
+     - Medium
+     - Needs a design change. On escalation the memory port drops the AW and the W beats that it has
+       not yet presented. The stop is taken from the decoders' double-error outputs (drain,
+       forwarding, repair, restore stream) where timing allows, and the interface specification
+       states the flag cycle of each error source that the containment rule counts from. While a
+       context aborts, the trap and SYSTEM retirements that the commit interface reports ahead of
+       squash also stop the drain.
+     - No test yet. ``containment`` needs a case with memory holding AWREADY low and two AWs in the
+       memory port at the flag, one with the flag in the cycle of a drain-to-port AW handshake, and
+       one with a CSR instruction retired during the abort while the drain has writes to issue.
+   * - R22
+     - Split mode, core 0's parity input stuck high from cycle x. Context 0 rolls back once. Every
+       later report reaches the sequencer before the restart, starts the beats again without a new
+       abort and is not counted as a rollback, so context 0 never restarts and never escalates.
+       Every report also stops the drain for its cycle. The documents give one OR of the registered
+       reports, and it has to take both contexts because an escalation of either stops all writes,
+       so ring 1's lane stops in every cycle, ring 1 fills and core 1 waits at AWREADY for good.
+       Split mode should keep core 1 running, and the interface specification says that the drain
+       keeps running during a rollback. In lockstep the same input leaves the block restoring
+       with no escalation.
+     - Medium
+     - No design change. The sequencer already counts every restart of the restore toward
+       RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
+       drain of the other ring stops for at most 16 cycles. The Retry limit section of the
+       interface specification now says so.
+     - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
+       while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
+   * - R23
+     - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
+       entry passed the parity bit, so a load missed the entry and returned older memory data.
+     - High
+     - One parity bit per entry is replaced by the 7 check bits of a (42,35) Hsiao code over the
+       word address (30), mask (4) and device flag (1). The syndrome is formed in every cycle and
+       any nonzero value is a tag error. In an open entry it rolls back, and in a validated entry it
+       starts the tag repair, which decodes the entry's SRAM word with the (75,67) code against the
+       flop fields and writes back the corrected fields and check bits. An uncorrectable repair
+       decode escalates, and the entry is neither freed nor discarded while its repair is pending.
+       Every odd number of flips and every double flip is detected. Recomputed cost per entry: 46
+       flops instead of 40 (768 more at 128 entries), and about 111 two-input gates for the syndrome
+       and its nonzero test instead of 35 for parity, about 9,700 more gates in all before synthesis
+       shares terms. A distance-3 code with 6 check bits would also detect every double flip, for
+       one flop and about 16 gates less per entry. A double flip in a validated entry now escalates
+       through the repair, also when the drain has already read the entry out. Findings R24 and R25
+       come from the review of this change.
+     - ``make unit-journal``: every pair of the 42 tag bits in an open entry (rollback report),
+       every single bit and every pair with a check bit in a validated entry (repaired, check bits
+       compared with an encoding from the code's columns), and every pair of field bits in a
+       validated entry (uncorrectable repair decode, escalation). ``campaign_ci`` passes with no
+       tag upset masked or missed. The full ``make campaign`` has not been run on the change.
+   * - R24
+     - The ``newer_open`` and ``newer_validated`` flops of an entry mark a newer entry of the same
+       word, and forwarding skips an entry whose ``newer_validated`` is set (modelling rules in the
+       architecture description). Neither the tag code nor the state cross-check covers them. Memory
+       stalls, and word A has two validated entries, E1 with byte 0 = 0x11 and ``newer_validated``
+       set, and the newer E2 with byte 0 = 0x22. A flip clears E1's ``newer_validated``. A load of
+       byte 0 then finds two newest validated entries, for which the documents give no rule. If the
+       select takes E1, the load returns 0x11 and no error is reported. This is the stale-data
+       symptom that R23 is meant to close.
+     - High
+     - Needs a design change. Check at the lookup that the newest-validated candidates of a word are
+       at most one-hot, and treat two candidates as a journal state error, or cover the two flags
+       with a parity bit per entry that is recomputed when the VP flash changes them.
+     - No test yet. ``make unit-journal`` can flip ``newer_validated`` of an older validated entry
+       and check the next load of its word.
+   * - R25
+     - The requirements ask the self-test to exercise the Hsiao checkers and kyupy to find at least
+       95% of their stuck-at faults. R23 adds 128 (42,35) checkers, more than twice the gates of the
+       present 5 journal decoders, 4 checkpoint decoders and the comparator together, and the
+       self-test has no path into them. Counted in the fault list they pull the figure far below
+       95%. Left out, a stuck-at-0 error output disables the tag check of its entry with nothing to
+       show it at startup.
+     - Medium
+     - Needs a design change. With the journal empty in self-test, write a pattern into every tag
+       entry through the tag write path with up to two chosen positions flipped, and capture the AND
+       and the OR of the 128 tag-error flags in a result register. Add one tag checker to
+       ``make selftest-coverage``, counted once per entry, and mask the tag reports while self-test
+       is on.
+     - No test yet. ``make selftest-coverage`` has no tag checker in its fault list.
 
 Runs
 ----
