@@ -435,6 +435,9 @@ Findings
        compared with an encoding from the code's columns), and every pair of field bits in a
        validated entry (uncorrectable repair decode, escalation). ``campaign_ci`` passes with no
        tag upset masked or missed. The full ``make campaign`` has not been run on the change.
+       ``make synth``: 133,054 cells and 22,273 flops in all, of which the tag array takes 34,270
+       cells and 5,888 flops. Worst setup slack +0.981 ns, on the path from the repair decode
+       through the tag encoder into the check bits.
    * - R24
      - The ``newer_open`` and ``newer_validated`` flops of an entry mark a newer entry of the same
        word, and forwarding skips an entry whose ``newer_validated`` is set (modelling rules in the
