@@ -1695,6 +1695,7 @@ module srr_journal_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     error_seen = 1'b0;
+    watermark_checked = 1'b0;
     step();
   endtask
 
