@@ -15,6 +15,7 @@ module srr_checkpoint
     output srr_restore_beat_t  [   NumCores-1:0]      checkpoint_core_beat_o,
     output logic               [NumContexts-1:0]      checkpoint_seq_restore_done_o,
     output srr_error_t         [NumContexts-1:0]      checkpoint_seq_error_o,
+    output logic               [NumContexts-1:0]      checkpoint_seq_scrub_busy_o,
     input  srr_st_checkpoint_t                        apb_checkpoint_selftest_i,
     output srr_st_verdict_t    [   NumCores-1:0][1:0] checkpoint_apb_selftest_o
 );
@@ -57,6 +58,7 @@ module srr_checkpoint
   logic              [     NumCores-1:0][                1:0]                stream_writeback_slot;
   code_t             [     NumCores-1:0][                1:0]                stream_writeback_code;
   srr_error_t        [     NumCores-1:0]                                     stream_error;
+  logic              [     NumCores-1:0]                                     stream_scrub_busy;
 
   // Lockstep copy of file 0 into file 1
   logic                                                                      copy_active;
@@ -165,6 +167,7 @@ module srr_checkpoint
         .writeback_slot_o (stream_writeback_slot[file]),
         .writeback_code_o (stream_writeback_code[file]),
         .error_o          (stream_error[file]),
+        .scrub_log_busy_o (stream_scrub_busy[file]),
         .selftest_i       (apb_checkpoint_selftest_i),
         .selftest_result_o(checkpoint_apb_selftest_o[file])
     );
@@ -260,6 +263,10 @@ module srr_checkpoint
       checkpoint_core_beat_o[core].restart = restart_out[core];
     end
   end
+
+  // Hold the VP of a context while a dirty log slot of its files is in the scrub decode
+  assign checkpoint_seq_scrub_busy_o[0] = stream_scrub_busy[0] || (lockstep && stream_scrub_busy[1]);
+  assign checkpoint_seq_scrub_busy_o[1] = !lockstep && stream_scrub_busy[1];
 
   assign checkpoint_seq_restore_done_o = restore_done;
   assign checkpoint_seq_error_o = error_q;

@@ -28,6 +28,7 @@ module srr_checkpoint_stream
     output logic [1:0] writeback_slot_o,
     output logic [1:0][CheckpointCodeWidth-1:0] writeback_code_o,
     output srr_error_t error_o,
+    output logic scrub_log_busy_o,
     input srr_st_checkpoint_t selftest_i,
     output srr_st_verdict_t [1:0] selftest_result_o
 );
@@ -76,6 +77,7 @@ module srr_checkpoint_stream
   logic                                               error_port;
   logic                                               last_beat_q;
   srr_addr_t                                          restart_pc_q;
+  logic                                               scrub_log_q;
 
   // Stream sixteen pairs after a start; a new start begins again at pair 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,6 +133,19 @@ module srr_checkpoint_stream
       end
     end
   end
+
+  // Mark a scrub read of a dirty log slot for the decode cycle. The sequencer takes no VP while
+  // the mark is set, because the VP would turn the slot into the checkpoint before its verdict.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_log_q <= 1'b0;
+    end else begin
+      scrub_log_q <= scrub_read && (select_i[scrub_word] != scrub_slot) && dirty_i[scrub_word]
+          && !slot_write_i[scrub_word][scrub_slot];
+    end
+  end
+
+  assign scrub_log_busy_o = scrub_log_q;
 
   // The code words are data and need no reset. The self-test word enters ahead of the register,
   // to keep its mux off the decoder path.

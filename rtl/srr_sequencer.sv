@@ -25,6 +25,7 @@ module srr_sequencer
     input  srr_error_t      [NumContexts-1:0] forward_seq_error_i,
     input  srr_error_t      [NumContexts-1:0] drain_seq_error_i,
     input  srr_error_t      [NumContexts-1:0] checkpoint_seq_error_i,
+    input  logic            [NumContexts-1:0] checkpoint_seq_scrub_busy_i,
     input  logic            [   NumCores-1:0] commit_seq_system_retired_i,
     input  logic            [   NumCores-1:0] core_halted_i,
     input  logic            [   NumCores-1:0] core_restart_i,
@@ -161,7 +162,8 @@ module srr_sequencer
           context_device_store[ctx] |= port_seq_device_store_i[core];
         end
       end
-      context_decode_busy[ctx] = journal_seq_decode_busy_i[ctx] || forward_seq_decode_busy_i[ctx];
+      context_decode_busy[ctx] = journal_seq_decode_busy_i[ctx] || forward_seq_decode_busy_i[ctx]
+          || checkpoint_seq_scrub_busy_i[ctx];
       context_restart[ctx] = core_restart_i[ctx];
     end
   end

@@ -128,6 +128,7 @@ module srr_top
   logic              [   NumContexts-1:0]      checkpoint_seq_restore_done;
   logic              [      NumCores-1:0]      checkpoint_core_restart;
   srr_error_t        [   NumContexts-1:0]      checkpoint_seq_error;
+  logic              [   NumContexts-1:0]      checkpoint_seq_scrub_busy;
 
   // Sequencer
   logic              [   NumContexts-1:0]      seq_journal_validate;
@@ -413,6 +414,7 @@ module srr_top
       .checkpoint_core_beat_o       (checkpoint_core_beat),
       .checkpoint_seq_restore_done_o(checkpoint_seq_restore_done),
       .checkpoint_seq_error_o       (checkpoint_seq_error),
+      .checkpoint_seq_scrub_busy_o  (checkpoint_seq_scrub_busy),
       .apb_checkpoint_selftest_i    (apb_selftest.checkpoint),
       .checkpoint_apb_selftest_o    (checkpoint_apb_selftest)
   );
@@ -441,6 +443,7 @@ module srr_top
       .forward_seq_error_i          (forward_seq_error),
       .drain_seq_error_i            (drain_seq_error),
       .checkpoint_seq_error_i       (checkpoint_seq_error),
+      .checkpoint_seq_scrub_busy_i  (checkpoint_seq_scrub_busy),
       .commit_seq_system_retired_i  (commit_seq_system_retired),
       .core_halted_i                (core_halted_i),
       .core_restart_i               (checkpoint_core_restart),

@@ -22,6 +22,7 @@ module srr_checkpoint_tb;
   srr_restore_beat_t [   NumCores-1:0] beat;
   logic              [NumContexts-1:0] done;
   srr_error_t        [NumContexts-1:0] error;
+  logic              [NumContexts-1:0] scrub_busy;
 
   srr_checkpoint u_dut (
       .clk_i                        (clk),
@@ -36,6 +37,7 @@ module srr_checkpoint_tb;
       .checkpoint_core_beat_o       (beat),
       .checkpoint_seq_restore_done_o(done),
       .checkpoint_seq_error_o       (error),
+      .checkpoint_seq_scrub_busy_o  (scrub_busy),
       .apb_checkpoint_selftest_i    ('0),
       .checkpoint_apb_selftest_o    ()
   );
@@ -73,6 +75,7 @@ module srr_checkpoint_tb;
   // Storage probes for upset injection
   logic [NumCores-1:0][Words-1:0][1:0][CheckpointCodeWidth-1:0] probe_slot;
   logic [NumCores-1:0][Words-1:0] probe_select;
+  logic [NumCores-1:0][5:0] probe_scrub_position;
   event inject_event;
   int inject_file;
   int inject_word;
@@ -81,6 +84,7 @@ module srr_checkpoint_tb;
 
   for (genvar file = 0; file < NumCores; file++) begin : g_probe_file
     assign probe_select[file] = u_dut.file_select[file];
+    assign probe_scrub_position[file] = u_dut.g_file[file].u_stream.scrub_position_q;
     for (genvar word = 0; word < Words; word++) begin : g_probe_word
       for (genvar slot = 0; slot < 2; slot++) begin : g_probe_slot
         assign probe_slot[file][word][slot] =
@@ -575,6 +579,79 @@ module srr_checkpoint_tb;
     expect_errors("scrub read racing a commit", 0, 0, 0, 0, 0);
   endtask
 
+  // Try a VP as the sequencer rules it: none while a dirty log slot of the context is in the
+  // scrub decode or while an error of the context is reported
+  task automatic try_vp(int ctx, output bit taken);
+    queue_vp(ctx);
+    tick();
+    #1;
+    taken = !scrub_busy[ctx] && !error[ctx].valid;
+    if (!taken) vp = '0;
+  endtask
+
+  // Wait until the scrubber of a file is about to read one slot in the next cycle
+  task automatic await_scrub(int file, int word, bit slot);
+    logic [5:0] target = {5'(word), slot};
+    do @(negedge clk); while (probe_scrub_position[file] != target - 6'd1);
+  endtask
+
+  // A double upset in a dirty log slot met by a VP. A VP in the scrub read cycle comes before
+  // the error flag, so the slot is checkpoint data by then and the error escalates. A VP wanted
+  // in the decode cycle must wait, and the error then rolls the epoch back.
+  task automatic test_scrub_vp();
+    int file = lockstep_mode() ? 1 : 0;
+    int ctx = lockstep_mode() ? 0 : file;
+    int word = 11;
+    int address;
+    bit log_slot;
+    bit taken;
+    logic [CheckpointCodeWidth-1:0] mask = (39'h1 << 6) | (39'h1 << 25);
+
+    // VP in the scrub read cycle
+    queue_commit(ctx, make_commit(5'(word), 32'h1111_0001, 32'h400));
+    tick();
+    tick();
+    log_slot = !probe_select[file][word];
+    inject(file, word, 0, mask);
+    await_scrub(file, word, log_slot);
+    queue_vp(ctx);
+    tick();
+    idle(3);
+    address = error_address(file, word, 1);
+    expect_errors("VP in the scrub read cycle of a dirty log slot", 1, ctx, 1, 1, address);
+    inject(file, word, 1, mask);
+    idle(2 * Words + 4);
+    seen_error.delete();
+    seen_error_context.delete();
+
+    // VP wanted in the scrub decode cycle
+    queue_commit(ctx, make_commit(5'(word), 32'h1111_0002, 32'h404));
+    tick();
+    tick();
+    log_slot = !probe_select[file][word];
+    inject(file, word, 0, mask);
+    await_scrub(file, word, log_slot);
+    tick();
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      try_vp(ctx, taken);
+      if (taken) begin
+        fail("VP taken while a double error in a dirty log slot was being decoded");
+        break;
+      end
+      if (error[ctx].valid) break;
+    end
+    idle(1);
+    address = error_address(file, word, 0);
+    expect_errors("VP wanted in the scrub decode cycle of a dirty log slot", 1, ctx, 0, 0,
+                  address);
+
+    // Roll back and restore the previous checkpoint with no further error
+    queue_discard(ctx);
+    tick();
+    restore_and_wait(ctx, 1'b0);
+    expect_errors("restore after the scrub rollback", 0, 0, 0, 0, 0);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -623,6 +700,7 @@ module srr_checkpoint_tb;
     test_restore_ecc();
     test_scrub();
     test_scrub_race();
+    test_scrub_vp();
     random_traffic(1000);
     expect_errors("split random traffic after upsets", 0, 0, 0, 0, 0);
 
@@ -646,6 +724,7 @@ module srr_checkpoint_tb;
     test_abort_restart();
     test_restore_ecc();
     test_scrub();
+    test_scrub_vp();
 
     $display("checkpoint: back to split mode, file 1 holds the lockstep checkpoint");
     cfg.mode = MODE_SPLIT;

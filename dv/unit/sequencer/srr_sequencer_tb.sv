@@ -70,6 +70,7 @@ module srr_sequencer_tb;
   srr_error_t      [   NumContexts-1:0] forward_error;
   srr_error_t      [   NumContexts-1:0] drain_error;
   srr_error_t      [   NumContexts-1:0] checkpoint_error;
+  logic            [   NumContexts-1:0] checkpoint_scrub_busy;
   logic            [      NumCores-1:0] core_halted;
   logic            [      NumCores-1:0] system_retired;
   logic            [   NumContexts-1:0] restore_done;
@@ -155,6 +156,7 @@ module srr_sequencer_tb;
       .forward_seq_error_i          (forward_error),
       .drain_seq_error_i            (drain_error),
       .checkpoint_seq_error_i       (checkpoint_error),
+      .checkpoint_seq_scrub_busy_i  (checkpoint_scrub_busy),
       .commit_seq_system_retired_i  (system_retired),
       .core_halted_i                (core_halted),
       .core_restart_i               (core_restart),
@@ -478,6 +480,7 @@ module srr_sequencer_tb;
     forward_error = '0;
     drain_error = '0;
     checkpoint_error = '0;
+    checkpoint_scrub_busy = '0;
     occupancy = '0;
     full_stall = '0;
     wait_cycles(3);
@@ -1150,6 +1153,28 @@ module srr_sequencer_tb;
     expect_read(RegErrAddr, 32'h4000_0008, "logged device address");
   endtask
 
+  // A scrub decode of a dirty log slot holds the VP of its context only, for as long as it lasts
+  task automatic test_scrub_decode();
+    int vp_before[NumContexts];
+    $display("test: VP held by a scrub decode of a dirty log slot");
+    reset_block();
+    start_cores(1'b1);
+    @(negedge clk);
+    for (int ctx = 0; ctx < NumContexts; ctx++) vp_before[ctx] = vp_total[ctx];
+    checkpoint_scrub_busy = 2'b01;
+    watermark = 2'b11;
+    @(negedge clk);
+    check(vp_total[0] == vp_before[0], "no VP of context 0 in its scrub decode cycle");
+    check(vp_total[1] == vp_before[1] + 1, "context 1 takes its VP");
+    @(negedge clk);
+    check(vp_total[0] == vp_before[0], "no VP of context 0 in a second scrub decode cycle");
+    checkpoint_scrub_busy = '0;
+    @(negedge clk);
+    check(vp_total[0] == vp_before[0] + 1, "context 0 takes its VP once the decode has passed");
+    watermark = '0;
+    wait_cycles(2);
+  endtask
+
   string test_name;
 
   initial begin
@@ -1180,6 +1205,7 @@ module srr_sequencer_tb;
     if (test_name == "all" || test_name == "split") test_split();
     if (test_name == "all" || test_name == "corrected") test_corrected();
     if (test_name == "all" || test_name == "device") test_device();
+    if (test_name == "all" || test_name == "scrub_decode") test_scrub_decode();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "sequencer unit test failed");
     $finish;
