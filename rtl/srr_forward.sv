@@ -116,6 +116,7 @@ module srr_forward
   srr_slot_t                                                newest_slot;
   logic                                                     older_validated;
   logic                                                     older_wait;
+  logic                                                     newest_conflict;
   logic                                                     open_read;
   logic                                                     newest_read;
   logic                                                     memory_read;
@@ -188,6 +189,7 @@ module srr_forward
   logic           [    NumCores-1:0]                        answer_valid_q;
   srr_load_rsp_t  [    NumCores-1:0]                        answer_rsp_q;
   srr_error_t     [ NumContexts-1:0]                        error_d;
+  srr_error_t     [ NumContexts-1:0]                        error_state_d;
   srr_error_t     [ NumContexts-1:0]                        error_q;
   logic           [ NumContexts-1:0]                        table_open_busy;
 
@@ -249,7 +251,8 @@ module srr_forward
       .open_slot_o      (open_slot),
       .newest_slot_o    (newest_slot),
       .older_validated_o(older_validated),
-      .older_wait_o     (older_wait)
+      .older_wait_o     (older_wait),
+      .newest_conflict_o(newest_conflict)
   );
 
   assign open_read   = |open_lanes;
@@ -625,12 +628,27 @@ module srr_forward
     end
   end
 
+  // Report a lookup without exactly one newest validated match as a journal state error. It
+  // escalates, so it replaces any decode error of the cycle.
+  for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_state_error
+    always_comb begin
+      error_state_d[ctx] = error_d[ctx];
+      if (lookup_keep && newest_conflict && core_context[lookup_core] == ctx[0]) begin
+        error_state_d[ctx] = '0;
+        error_state_d[ctx].valid = 1'b1;
+        error_state_d[ctx].cause = ERR_JOURNAL_STATE;
+        error_state_d[ctx].validated = 1'b1;
+        error_state_d[ctx].addr = {journal_forward_lookup_i.word_addr, 2'b00};
+      end
+    end
+  end
+
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_error
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         error_q[ctx] <= '0;
-      end else if (error_d[ctx].valid || error_q[ctx].valid) begin
-        error_q[ctx] <= error_d[ctx];
+      end else if (error_state_d[ctx].valid || error_q[ctx].valid) begin
+        error_q[ctx] <= error_state_d[ctx];
       end
     end
   end

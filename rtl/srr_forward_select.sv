@@ -18,7 +18,8 @@ module srr_forward_select
     output srr_slot_t                    open_slot_o,
     output srr_slot_t                    newest_slot_o,
     output logic                         older_validated_o,
-    output logic                         older_wait_o
+    output logic                         older_wait_o,
+    output logic                         newest_conflict_o
 );
 
   logic      [JournalDepth-1:0] newest_hit;
@@ -27,6 +28,8 @@ module srr_forward_select
   srr_strb_t                    inflight_lanes;
   srr_strb_t                    newest_mask;
   srr_strb_t                    older_mask;
+  logic                         newest_any;
+  logic                         newest_several;
 
   // Classify matched validated slots with the live tags. The journal's match stage already
   // selects the open entry for its stores, and hands the same slot and mask over with the load.
@@ -46,6 +49,21 @@ module srr_forward_select
       newest_slot_o |= newest_hit[slot] ? SlotWidth'(slot) : '0;
     end
   end
+
+  // Flag a word with more than one newest validated match. The newer flags carry no code, so an
+  // upset that clears one would otherwise select an older entry with no error. No newest match
+  // is left alone: the load then waits for every validated entry to drain and reads memory, and
+  // it occurs without an upset when a load waits in the match stage across a VP.
+  always_comb begin
+    newest_any = 1'b0;
+    newest_several = 1'b0;
+    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
+      newest_several |= newest_any & newest_hit[slot];
+      newest_any |= newest_hit[slot];
+    end
+  end
+
+  assign newest_conflict_o = newest_several;
 
   assign open_slot_o = open_slot_i;
 

@@ -78,12 +78,13 @@ module srr_forward_checker
       open_matches
   ));
 
-  a_one_newest_match :
+  // A kept lookup with more than one newest validated match reports a state error
+  a_newest_conflict_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    journal_forward_lookup_valid_i && !journal_forward_lookup_i.device |->
-      $onehot0(
+    lookup_keep && !journal_forward_lookup_i.device && !$onehot0(
       newest_matches
-  ));
+  ) |=> (forward_seq_error_o[0].valid && forward_seq_error_o[0].cause == ERR_JOURNAL_STATE) ||
+      (forward_seq_error_o[1].valid && forward_seq_error_o[1].cause == ERR_JOURNAL_STATE));
 
   // The open slot and mask handed over with the load are those of the open match
   always_comb begin
@@ -253,12 +254,13 @@ module srr_forward_checker
     mem_forward_r_valid_i |-> mem_forward_r_i.id - MemReadIdBase < AxiIdWidth'(NumCores) &&
       mem_forward_r_i.last);
 
-  // Decode error reports
+  // Decode and state error reports
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_error
     a_error_cause :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       forward_seq_error_o[ctx].valid |->
-        forward_seq_error_o[ctx].cause inside {ERR_JOURNAL_SINGLE, ERR_JOURNAL_DOUBLE});
+        forward_seq_error_o[ctx].cause inside {ERR_JOURNAL_SINGLE, ERR_JOURNAL_DOUBLE,
+                                               ERR_JOURNAL_STATE});
 
     a_error_escalates_validated_double :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,6 +37,13 @@ module srr_forward_tb
     int             error_bits;
   } entry_t;
 
+  // Journal state error expected from a lookup
+  typedef struct {
+    longint         due;
+    bit             ctx;
+    srr_word_addr_t word_addr;
+  } state_error_t;
+
   typedef struct {
     bit             core;
     srr_word_addr_t word_addr;
@@ -127,6 +134,9 @@ module srr_forward_tb
   bit                                  code_stage_valid         [       NumBanks];
   longint                              squash_until             [    NumContexts];
   longint                              drain_pause_until;
+  bit                                  drain_hold;
+  state_error_t                        state_errors             [              $];
+  int                                  state_errors_reported;
   longint                              last_squash              [    NumContexts];
   longint                              ar_shown;
   longint                              cycle;
@@ -723,13 +733,55 @@ module srr_forward_tb
     end
   endtask
 
+  // Compare the state error reports with the lookups that must raise one. The sequencer escalates
+  // on such a report, which the bench stands in for with a squash of the context.
+  task automatic check_state_errors();
+    for (int ctx = 0; ctx < int'(NumContexts); ctx++) begin
+      bit expected_now;
+      srr_word_addr_t word_addr;
+      expected_now = 1'b0;
+      word_addr = '0;
+      foreach (state_errors[index]) begin
+        if (state_errors[index].due == cycle && state_errors[index].ctx == 1'(ctx)) begin
+          expected_now = 1'b1;
+          word_addr = state_errors[index].word_addr;
+        end
+      end
+      if (error[ctx].valid && error[ctx].cause == ERR_JOURNAL_STATE) begin
+        if (!expected_now) begin
+          fail($sformatf("context %0d reported a state error that no lookup caused", ctx));
+        end else if (!error[ctx].validated || error[ctx].addr != {word_addr, 2'b00}) begin
+          fail($sformatf(
+               "context %0d state error validated %0b at %h, expected %h",
+               ctx,
+               error[ctx].validated,
+               error[ctx].addr,
+               {
+                 word_addr, 2'b00
+               }
+               ));
+        end else begin
+          state_errors_reported++;
+          squash_until[ctx] = cycle + 4;
+        end
+      end else if (expected_now) begin
+        fail($sformatf("context %0d missed a state error for the lookup of %h", ctx, word_addr));
+      end
+    end
+    state_errors = state_errors.find(item) with (item.due > cycle);
+  endtask
+
   // Compare the error outputs with the decodes due in this cycle
   task automatic check_errors();
+    check_state_errors();
     for (int ctx = 0; ctx < int'(NumContexts); ctx++) begin
       int best;
       int matched;
       best = 0;
       matched = 0;
+      if (error[ctx].valid && error[ctx].cause == ERR_JOURNAL_STATE) begin
+        continue;
+      end
       foreach (verdicts[index]) begin
         if (verdicts[index].due == cycle && verdicts[index].ctx == 1'(ctx)) begin
           int rank;
@@ -1040,7 +1092,7 @@ module srr_forward_tb
           ) == 0) begin
         discard(ctx);
       end
-      if ((cycle > drain_pause_until || !traffic) && chance(12)) begin
+      if (!drain_hold && (cycle > drain_pause_until || !traffic) && chance(12)) begin
         drain(ctx);
       end
     end
@@ -1094,6 +1146,101 @@ module srr_forward_tb
     end
   endtask
 
+  // Write one validated entry of ring 0 into the model
+  task automatic place_entry(longint position, srr_word_addr_t word_addr, srr_word_t data,
+                             bit newer_validated);
+    int slot;
+    slot = slot_of(0, position);
+    entry[slot] = '{default: '0};
+    entry[slot].written = 1'b1;
+    entry[slot].validated = 1'b1;
+    entry[slot].was_validated = 1'b1;
+    entry[slot].newer_validated = newer_validated;
+    entry[slot].word_addr = word_addr;
+    entry[slot].mask = 4'b0001;
+    entry[slot].data = data;
+    entry[slot].sram_data = data;
+    entry[slot].sram_check = encode(word_addr, 4'b0001, data);
+  endtask
+
+  // Present one load of byte 0 of a word on core 0, expecting a state error or not
+  task automatic present_load(srr_word_addr_t word_addr, bit state_error);
+    expect_t load;
+    srr_strb_t inflight_lanes;
+    srr_word_t inflight_data;
+    logic [Depth-1:0] match;
+    @(posedge clk);
+    #1;
+    load = build_load(0, 1'b0, word_addr, 4'b0001, inflight_lanes, inflight_data, match);
+    presented = load;
+    presenting = 1'b1;
+    lookup_valid = 1'b1;
+    lookup = '0;
+    lookup.core = 1'b0;
+    lookup.word_addr = word_addr;
+    lookup.lanes = 4'b0001;
+    lookup.inflight_lanes = inflight_lanes;
+    lookup.inflight_data = inflight_data;
+    lookup_match = match;
+    if (state_error) begin
+      state_errors.push_back('{due: cycle + 1, ctx: 1'b0, word_addr: word_addr});
+    end
+    repeat (TimeoutCycles / 4) @(posedge clk);
+  endtask
+
+  // Upsets in the newer_validated flags of two validated entries of one word. The slots wrap the
+  // ring so that the OR of the two slot numbers is the older entry's slot, which a select of two
+  // newest matches would read.
+  task automatic test_newer_flags();
+    localparam srr_word_addr_t WordA = 30'h0001_2340;
+    longint wrap;
+    int reported;
+    $display("forward: upsets in the newer flags of validated entries");
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.mode = MODE_LOCKSTEP;
+    inject_double = 1'b0;
+    traffic = 1'b0;
+    drain_hold = 1'b1;
+    clear_model();
+    memory[WordA] = 32'h0000_0033;
+    for (int index = 0; index < 3; index++) memory[WordA+srr_word_addr_t'(1+index)] = 32'h0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+    wrap = longint'(Depth);
+    head[0] = wrap - 2;
+    start[0] = wrap + 3;
+    tail[0] = wrap + 3;
+    place_entry(wrap - 2, WordA, 32'h11, 1'b1);
+    for (int index = 0; index < 3; index++) begin
+      place_entry(wrap - 1 + longint'(index), WordA + srr_word_addr_t'(1 + index), 32'h44, 1'b0);
+    end
+    place_entry(wrap + 2, WordA, 32'h22, 1'b0);
+
+    reported = state_errors_reported;
+    present_load(WordA, 1'b0);
+    if (state_errors_reported != reported) fail("state error for consistent newer flags");
+
+    $display("forward: older entry loses its newer_validated flag");
+    entry[slot_of(0, wrap-2)].newer_validated = 1'b0;
+    present_load(WordA, 1'b1);
+
+    if (state_errors_reported != reported + 1) begin
+      fail($sformatf("%0d state errors reported, expected 1", state_errors_reported - reported));
+    end
+
+    // With no newest match the load waits for the drain and reads the newest byte from memory
+    $display("forward: newest entry gains a newer_validated flag");
+    entry[slot_of(0, wrap-2)].newer_validated = 1'b1;
+    entry[slot_of(0, wrap+2)].newer_validated = 1'b1;
+    drain_hold = 1'b0;
+    present_load(WordA, 1'b0);
+    if (state_errors_reported != reported + 1) fail("state error with no newest match");
+    drain_hold = 1'b0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1109,6 +1256,8 @@ module srr_forward_tb
     traffic = 1'b0;
     last_core = 1'b0;
     drain_pause_until = 0;
+    drain_hold = 1'b0;
+    state_errors_reported = 0;
     rst_n = 1'b0;
     cfg = '0;
     clear_model();
@@ -1122,6 +1271,7 @@ module srr_forward_tb
     run_mode(MODE_LOCKSTEP, 1'b0);
     run_mode(MODE_SPLIT, 1'b0);
     run_mode(MODE_SPLIT, 1'b1);
+    test_newer_flags();
 
     $display("forward: %0d loads, %0d answered, %0d dropped by %0d squashes", loads, answers,
              loads_dropped, squashes);
