@@ -370,6 +370,19 @@ older entry alone needs, and it holds no slot. Device loads take all lanes from 
 their reads are issued only when the sequencer releases them at the port. Forwarding reports a
 decode as busy for the sequencer from the read request of an open entry until its decode.
 
+The ``newer_validated`` flags that pick the newest validated entry carry no code. An upset that
+clears the flag of an older entry would leave two candidates, and the OR of their masks and slot
+numbers would read a wrong or older entry with no error. ``srr_forward_select`` therefore checks
+at every lookup that at most one validated match has the flag clear. More than one is reported
+in L+1 as a journal state error (cause 9) with the word address, which escalates. The squash of
+the escalation reaches the load table in L+2, ahead of the earliest answer in L+5. No candidate
+at all is not reported. It is harmless, because the lanes then wait for every entry validated at
+the lookup and read memory, and it occurs without an upset when a load waits in the match stage
+during a tag repair while the ring is validated, since its match vector does not include the
+entry that landed in the meantime. ``newer_open`` is not read by forwarding. An upset in it takes
+effect at the next VP, which copies it into ``newer_validated``, and a cleared flag is then
+caught by the same check at the first lookup of the word.
+
 ``srr_forward_memory`` marks each device read in its per-core response queue. When it loads a
 device read into its AR register it reports the issue and the word address to the core's replay
 entry, and it hands the response of that read to the entry as well, whether or not the load was
@@ -444,6 +457,16 @@ While no restore runs, a scrubber reads one slot per cycle. It corrects single e
 escalates on a double error in a checkpoint slot and rolls back on a double error in a dirty log
 slot. A double error in the restore stream escalates.
 
+The scrubber classes a slot by the select and dirty bits of its decode cycle, and its report
+reaches the sequencer one cycle later. A VP in the decode cycle of a dirty log slot would flip
+the word onto that slot, so a double error there would roll back to a checkpoint that holds it,
+and the restore would then escalate. The stream therefore registers, with each scrub read of a
+dirty log slot that no commit overwrites in that cycle, a mark for the decode cycle
+(``scrub_log_busy_o``). ``srr_checkpoint`` ORs the marks of the context's files into
+``checkpoint_seq_scrub_busy_o``, and the sequencer treats it like a busy open decode. The mark
+does not wait for the verdict, which would put the decoder in front of the VP. Log slots of
+neighbouring words are at least one read apart, so the mark holds off a VP for 2 cycles at most.
+
 Recovery sequencer
 ------------------
 
@@ -470,6 +493,7 @@ The conditions are:
 
 * no store of the context in the core-port queues or in the journal's match stage,
 * no decode of an open entry busy in the journal or forwarding,
+* no scrub decode of a dirty log slot in a checkpoint file of the context,
 * the pending-store queues empty after this cycle's pop,
 * no error report of the context and no escalation in this cycle.
 
@@ -575,8 +599,9 @@ filled, consumed and committed.
    * - Entry
      - Action
    * - Free
-     - Device trigger. After the VP, with the context's journal empty, the drain idle and, in
-       lockstep, core 1's request confirmed, the load goes to the journal and on to memory.
+     - Device trigger. After the VP, with the context's journal empty (``journal_seq_empty_o``),
+       the drain idle and, in lockstep, core 1's request confirmed, the load goes to the journal
+       and on to memory.
        Forwarding allocates the entry when it issues the read.
    * - Held, not consumed, same word address
      - No trigger. The load waits for the fill and for every earlier load of the port to be
@@ -601,8 +626,15 @@ Drain handshake
 ~~~~~~~~~~~~~~~
 
 COMMAND.DRAIN halts the cores of each context of the mode. Once they have been halted for 4
-cycles the context takes its VP, waits until its ring is empty and the drain has no write of the
-ring outstanding, and reports DRAINED. COMMAND.RESUME restores each core of the mode then in
+cycles the context takes its VP, waits until its journal is empty and the drain has no write of
+the ring outstanding, and reports DRAINED.
+
+The journal reports a ring empty (``journal_seq_empty_o``) when its claim count is zero, its
+in-flight table holds no store of the ring, no validate of the ring is pending and its match
+stage holds no request of the ring. The claim count takes a store from its reservation at the
+port to the free of its entry, so a store of the closing epoch that lands after the VP keeps the
+ring from reading empty, although ``tail - head`` is still zero while it lands. The device-load
+release and DRAINED both use this signal. COMMAND.RESUME restores each core of the mode then in
 CTRL.MODE from its checkpoint and restarts it, so a restore into lockstep streams file 0 to both
 cores and copies it into file 1.
 
@@ -723,6 +755,9 @@ Where the rules sit
      - ``srr_journal_bank.sv``
    * - Lane priority, wait on older validated entries, memory read after the lookup, slot hold
      - ``srr_forward_select.sv``, ``srr_forward.sv``, ``srr_forward_memory.sv``
+   * - At most one newest validated match per lookup, else a journal state error
+     - ``srr_forward_select.sv``, ``srr_forward.sv``, assertion ``a_newest_conflict_reported`` in
+       ``srr_forward_checker.sv``
    * - In-order drain, bursts, 8 outstanding, device writes alone, SLVERR, containment
      - ``srr_drain.sv``, ``srr_drain_lane.sv``, ``srr_mem_port.sv``
    * - Two-slot checkpoint, VP flip, scrubber, restore stream, file copy

@@ -454,6 +454,7 @@ the aligned commit of that cycle:
 * No store of the context waits in the core-port queue or in the journal's match stage, so every
   accepted store has made its coalesce or allocate decision.
 * No decode of an open entry of the context is in flight.
+* The checkpoint scrubber does not decode a dirty log slot of the context in that cycle.
 * No error of the context is flagged in that cycle.
 
 Stores of the closing epoch that are still being written into the journal SRAM at the VP stay in
@@ -464,6 +465,13 @@ deferral is not visible at the ports except as a later start of the drain.
 
 An error flagged in the same cycle as a VP wins. The epoch is then discarded and nothing is
 merged.
+
+The scrubber reads a checkpoint slot in one cycle and decodes it in the next, and the decode
+cycle is the error flag of what it finds. Because a VP would make a dirty log slot the checkpoint
+slot of its word, no VP is taken in the decode cycle of a dirty log slot, whatever the verdict, so
+a double error found there always rolls back. The VP waits at most 2 cycles for this. A VP taken
+in the read cycle comes before the flag, so the slot is then checkpoint data, and a double error
+found in it escalates.
 
 When a trigger has waited 8 cycles without the conditions holding, the context's ports hold new
 writes (AWREADY low) until the VP is taken. This bounds the deferral. Loads are not held.
@@ -539,6 +547,15 @@ always the case, in lockstep entry i sits in bank i mod 2.
 An ECC error found while a load reads the journal is handled as in `Errors`_. The load answer
 carries the corrected data.
 
+The newest validated entry of item 3 is the validated entry of the word whose
+``newer_validated`` flag is clear. These flags carry no code, so every lookup checks them: a
+normal load whose lookup finds more than one validated entry of its word with the flag clear is a
+journal state error, and the escalation squashes the load before it is answered. A lookup that
+finds validated entries of its word but none with the flag clear is not an error. Its lanes then
+come from memory once every entry validated at the lookup has drained, which still gives the
+newest byte, and it can occur without an upset when a load waits in the journal's match stage
+(during a tag repair) while a VP closes the epoch.
+
 Load latency
 ~~~~~~~~~~~~
 
@@ -609,10 +626,21 @@ Device loads
 ~~~~~~~~~~~~
 
 A device load is held at the core port. It raises the device trigger, so the context takes a VP
-(the core stalls on the load, so it quiesces). The block then waits until the context has no
-entry left in the journal. Because an entry leaves the journal only with the B response of its
-write, none of the context's writes is outstanding then. In lockstep it also waits until core 1's
-matching request has compared equal. Only then is the read issued on the memory port.
+(the core stalls on the load, so it quiesces). The block then waits until the context's journal
+is empty. Because an entry leaves the journal only with the B response of its write, none of the
+context's writes is outstanding then. In lockstep it also waits until core 1's matching request
+has compared equal. Only then is the read issued on the memory port.
+
+The journal of a context is empty when all of the following hold:
+
+* no store of the context has been accepted on its port and not yet freed, so no store waits in
+  the core-port queue, the journal's insert pipeline or its in-flight store table,
+* no entry of the context's ring is claimed, open or validated,
+* no validate of the context is pending (a VP whose stores are still landing), and
+* no request of the context is in the journal's match stage.
+
+A store of the closing epoch that is still landing after the VP therefore keeps the journal from
+reading empty until its entry has drained. The same definition holds for STATUS.DRAINED.
 
 A replay entry of the context, holding the load's word address, is allocated when the read is
 issued. The response fills it and is returned to the core. A rollback never drops that response.
@@ -643,8 +671,8 @@ You change the mode, the interval and the device regions through the drain hands
 
 1. Write COMMAND.DRAIN. Every context of the mode raises halt toward its cores. When its cores are
    halted, the context takes a VP (trigger drain), and the journal drains.
-2. When the journal is empty and every B response has arrived, STATUS.DRAINED rises and the
-   DRAINED interrupt status is set.
+2. When the journal of every context of the mode is empty (see `Device loads`_) and every B
+   response has arrived, STATUS.DRAINED rises and the DRAINED interrupt status is set.
 3. While STATUS.DRAINED is 1 the configuration window is open. Write CTRL, INTERVAL and the
    regions as needed. Writes to them at any other time get PSLVERR.
 4. Write COMMAND.RESUME. The block restores every core of the mode now in CTRL.MODE from its
@@ -762,7 +790,8 @@ Every error is classed by whether it hit open (unvalidated) or validated data or
    * - Checkpoint ECC (8)
      - Scrub correction of a single error in a log slot, rollback on a double error
      - Correction of a single error, escalation on a double error
-   * - Journal state cross-check (9)
+   * - Journal state cross-check (9), including a load lookup that finds more than one newest
+       validated entry of its word
      - Escalation
      - Escalation
    * - SLVERR or DECERR on a drain write (10)

@@ -134,8 +134,10 @@ module srr_checkpoint_stream
     end
   end
 
-  // Mark a scrub read of a dirty log slot for the decode cycle. The sequencer takes no VP while
-  // the mark is set, because the VP would turn the slot into the checkpoint before its verdict.
+  // Mark a scrub read of a dirty log slot for the decode cycle. A double error found there holds
+  // off the VP of that cycle, which would turn the slot into the checkpoint before the report
+  // arrives. The verdict is part of the mark because the two scrubbers of a lockstep context run
+  // at different positions, and together their unqualified marks could hold off every VP.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_log_q <= 1'b0;
@@ -145,7 +147,8 @@ module srr_checkpoint_stream
     end
   end
 
-  assign scrub_log_busy_o = scrub_log_q;
+  assign scrub_log_busy_o = scrub_log_q && ((decode_port_q[0] && decode_class[0] == ECC_DOUBLE)
+      || (decode_port_q[1] && decode_class[1] == ECC_DOUBLE));
 
   // The code words are data and need no reset. The self-test word enters ahead of the register,
   // to keep its mux off the decoder path.

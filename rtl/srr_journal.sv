@@ -879,7 +879,7 @@ module srr_journal
         (read_q.valid && (read_q.ring == 1'(ring))) ||
         (merge_q.valid && (merge_q.ring == 1'(ring)));
     assign journal_seq_empty_o[ring] = (ring_claimed[ring] == '0) && !inflight_ring_busy[ring] &&
-        !(match_q.valid && (match_q.ring == 1'(ring)));
+        !validate_pending_q[ring] && !(match_q.valid && (match_q.ring == 1'(ring)));
     assign journal_seq_watermark_o[ring] = ring_watermark[ring];
   end
 

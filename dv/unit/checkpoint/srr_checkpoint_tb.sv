@@ -642,8 +642,7 @@ module srr_checkpoint_tb;
     end
     idle(1);
     address = error_address(file, word, 0);
-    expect_errors("VP wanted in the scrub decode cycle of a dirty log slot", 1, ctx, 0, 0,
-                  address);
+    expect_errors("VP wanted in the scrub decode cycle of a dirty log slot", 1, ctx, 0, 0, address);
 
     // Roll back and restore the previous checkpoint with no further error
     queue_discard(ctx);

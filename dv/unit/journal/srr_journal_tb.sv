@@ -1521,6 +1521,90 @@ module srr_journal_tb;
     end
   endtask
 
+  // Check in every cycle that a ring reads empty only with no store of its context accepted and
+  // not yet freed, whether queued at the port, in the insert pipeline or in the ring. A store
+  // pushed in this cycle is reserved at the next edge, so it does not count yet.
+  int unsigned empty_rule_checks;
+  initial empty_rule_checks = 0;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      for (int ring = 0; ring < int'(NumContexts); ring++) begin
+        int unsigned stores_held;
+        stores_held = model_count[ring];
+        for (int core = 0; core < int'(NumCores); core++) begin
+          if (core_ring(core) == 1'(ring)) begin
+            foreach (port_queue[core][index]) begin
+              stores_held += int'(port_queue[core][index].write);
+            end
+            stores_held -= int'(store_reserve[core]);
+          end
+        end
+        if (empty[ring] && stores_held != 0) begin
+          fail($sformatf("ring %0d reads empty with %0d stores held", ring, stores_held));
+        end
+        empty_rule_checks++;
+      end
+    end
+  end
+
+  // A VP taken while the last store of an empty ring is past the match stage but has not landed
+  // leaves the ring not empty until the drain has freed that store's entry
+  task automatic empty_tests();
+    int unsigned guard;
+    $display("journal: empty ring across a VP with a store still landing");
+    set_traffic(0, 0, 0, 100, 0, 1);
+    if (cfg.mode != MODE_LOCKSTEP) begin
+      run_phase(MODE_LOCKSTEP, 0);
+    end
+    quiesce();
+    for (int variant = 0; variant < 2; variant++) begin
+      request_t request;
+      request.write = 1'b1;
+      request.device = 1'b0;
+      request.word_addr = srr_word_addr_t'(32'h700 + 32'(variant));
+      request.strb = 4'b1111;
+      request.data = 32'h1600_0000 + 32'(variant);
+      directed_queue.push_back(request);
+
+      // Validate in the first cycle the store has left the match stage
+      guard = 0;
+      while (!(dut.match_q.valid && dut.match_q.write) && guard < 100) begin
+        step();
+        guard++;
+      end
+      if (variant == 1) begin
+        step();
+      end
+      directed_validate = 1'b1;
+      step();
+      directed_validate = 1'b0;
+      if (variant == 0 && !dut.validate_pending_q[0]) begin
+        fail("the VP did not meet the store in the insert pipeline");
+      end
+
+      // Hold the drain, then let it free the entry
+      repeat (30) step();
+      if (empty[0]) begin
+        fail("ring reads empty with a validated entry not drained");
+      end
+      drain_percent = 100;
+      directed_free = 1'b1;
+      guard = 0;
+      while (!empty[0] && guard < 200) begin
+        step();
+        guard++;
+      end
+      if (!empty[0] || model_count[0] != 0) begin
+        fail("ring did not read empty once its entry drained");
+      end
+      drain_percent = 0;
+      directed_free = 1'b0;
+    end
+    $display("journal: %0d empty rule checks", empty_rule_checks);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -1612,6 +1696,7 @@ module srr_journal_tb;
     relaxed = 1'b1;
     run_phase(MODE_LOCKSTEP, cycles / 6);
 
+    empty_tests();
     error_tests();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
