@@ -460,12 +460,17 @@ slot. A double error in the restore stream escalates.
 The scrubber classes a slot by the select and dirty bits of its decode cycle, and its report
 reaches the sequencer one cycle later. A VP in the decode cycle of a dirty log slot would flip
 the word onto that slot, so a double error there would roll back to a checkpoint that holds it,
-and the restore would then escalate. The stream therefore registers, with each scrub read of a
-dirty log slot that no commit overwrites in that cycle, a mark for the decode cycle
-(``scrub_log_busy_o``). ``srr_checkpoint`` ORs the marks of the context's files into
-``checkpoint_seq_scrub_busy_o``, and the sequencer treats it like a busy open decode. The mark
-does not wait for the verdict, which would put the decoder in front of the VP. Log slots of
-neighbouring words are at least one read apart, so the mark holds off a VP for 2 cycles at most.
+and the restore would then escalate. The stream therefore registers a mark with each scrub read
+of a dirty log slot that no commit overwrites in that cycle, and in the decode cycle it raises
+``scrub_log_busy_o`` when the mark is set and the word decodes as a double error.
+``srr_checkpoint`` ORs the signals of the context's files into ``checkpoint_seq_scrub_busy_o``,
+and the sequencer treats it like a busy open decode. In the next cycle the report itself blocks
+the VP, so the VP waits one cycle, and only when such an error is found. The verdict is part of
+the signal because in lockstep both files of the context are scrubbed at positions that drift
+apart with every restore, and an unqualified mark of the two files could then hold off every VP
+while most words are dirty. The price is that the scrub decoder now sits in front of the VP
+logic. A VP in the read cycle comes before the error flag, so the slot is then checkpoint data
+and a double error found in it escalates.
 
 Recovery sequencer
 ------------------
@@ -493,7 +498,7 @@ The conditions are:
 
 * no store of the context in the core-port queues or in the journal's match stage,
 * no decode of an open entry busy in the journal or forwarding,
-* no scrub decode of a dirty log slot in a checkpoint file of the context,
+* no double error decoded by the scrubber in a dirty log slot of the context,
 * the pending-store queues empty after this cycle's pop,
 * no error report of the context and no escalation in this cycle.
 

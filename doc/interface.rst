@@ -454,7 +454,8 @@ the aligned commit of that cycle:
 * No store of the context waits in the core-port queue or in the journal's match stage, so every
   accepted store has made its coalesce or allocate decision.
 * No decode of an open entry of the context is in flight.
-* The checkpoint scrubber does not decode a dirty log slot of the context in that cycle.
+* The checkpoint scrubber does not find a double error in a dirty log slot of the context in that
+  cycle.
 * No error of the context is flagged in that cycle.
 
 Stores of the closing epoch that are still being written into the journal SRAM at the VP stay in
@@ -468,10 +469,9 @@ merged.
 
 The scrubber reads a checkpoint slot in one cycle and decodes it in the next, and the decode
 cycle is the error flag of what it finds. Because a VP would make a dirty log slot the checkpoint
-slot of its word, no VP is taken in the decode cycle of a dirty log slot, whatever the verdict, so
-a double error found there always rolls back. The VP waits at most 2 cycles for this. A VP taken
-in the read cycle comes before the flag, so the slot is then checkpoint data, and a double error
-found in it escalates.
+slot of its word, no VP is taken in a cycle in which the scrubber finds a double error in a dirty
+log slot of the context, so that error always rolls back. A VP taken in the read cycle comes
+before the flag, so the slot is then checkpoint data, and a double error found in it escalates.
 
 When a trigger has waited 8 cycles without the conditions holding, the context's ports hold new
 writes (AWREADY low) until the VP is taken. This bounds the deferral. Loads are not held.
