@@ -319,12 +319,18 @@ Findings
        lets DRAINED rise before that store lands, and a mode change in the window then clears the
        ring under it.
      - High
-     - Needs a design change. The device-load release and DRAINED must also require that the ring
-       has no validate pending and no store of the context in the insert pipeline or the in-flight
-       table (allocation pointer equal to tail). The interface specification should say that the
-       journal of a context counts as empty only then.
-     - No test yet. A directed test needs a normal store and a device load back to back on an empty
-       ring, with the memory model checking that the device read follows the store's B.
+     - The RTL does not show the case. Its journal-empty status, which both the device-load
+       release and DRAINED use, already required a zero claim count (which takes a store from its
+       reservation at the port to the free of its entry), an empty in-flight table and an empty
+       match stage, so M keeps the ring from reading empty until its entry has drained. The
+       documents named only the ring count. The status now also requires no pending validate,
+       which the claim count already implied, and the Device loads section of the interface
+       specification defines a journal empty in these terms for both uses.
+     - ``make unit-journal`` checks in every cycle of its random and directed traffic that a ring
+       reads empty only with no store of its context held anywhere, and has a directed case with a
+       VP that meets the last store in the insert pipeline. It passed before and after the change.
+       No top-level test yet puts a device load right behind a store with the memory model
+       checking that the device read follows the store's B.
    * - R18
      - RETRY_LIMIT 0. At a VP in cycle t store M is in the write stage, and a drain read holds its
        bank for a cycle, so M lands at the end of t+1 and its entry E is validated at the end of
@@ -349,11 +355,19 @@ Findings
        specification lets an error flagged in the cycle of a VP win, so the expected outcome is a
        rollback to the previous checkpoint and no reset.
      - Medium
-     - Needs a design change. Add a scrub decode of a dirty log slot to the VP conditions, as for
-       the journal's open decodes, or keep the select bit of a word whose log slot is under scrub
-       from flipping until the verdict is known.
-     - No test yet. ``make unit-checkpoint`` can inject a double error into a dirty log slot and
-       raise a VP in the two cycles after the scrubber reads it.
+     - A VP condition. Holding the flip of word k until the verdict cannot give a rollback, because
+       the VP has closed the epoch by then. No VP is taken in the cycle in which the scrubber
+       decodes a double error in a dirty log slot of the context (S+1), and the report blocks the
+       VP of S+2, so the error rolls back. The signal is qualified by the verdict, because in
+       lockstep the two files are scrubbed at drifting positions and unqualified marks could hold
+       off every VP. A VP in S comes before the error flag, so the slot is checkpoint data by then
+       and the error escalates, as the interface specification now states. Fault-free runs never
+       wait.
+     - ``make unit-checkpoint`` injects the double error, takes a VP in S and checks the
+       escalation, then wants a VP in S+1 as the sequencer rules it and checks the rollback class
+       and a clean restore of the previous checkpoint (it failed with the signal tied low).
+       ``make unit-sequencer`` checks that the signal holds off only its own context's VP.
+       ``make perf`` covers the commit rate.
    * - R20
      - Reviewed architecture change, drain stop in the error-flag cycle and withheld restarts.
        Without it, an escalation is decided at D+2 while the drain can hand an AW to the memory
@@ -443,11 +457,19 @@ Findings
        select takes E1, the load returns 0x11 and no error is reported. This is the stale-data
        symptom that R23 is meant to close.
      - High
-     - Needs a design change. Check at the lookup that the newest-validated candidates of a word are
-       at most one-hot, and treat two candidates as a journal state error, or cover the two flags
-       with a parity bit per entry that is recomputed when the VP flash changes them.
-     - No test yet. ``make unit-journal`` can flip ``newer_validated`` of an older validated entry
-       and check the next load of its word.
+     - Forwarding checks at every lookup that at most one validated match of the word has
+       ``newer_validated`` clear, and reports more than one as a journal state error (cause 9),
+       which escalates and squashes the load before its answer. No candidate is not reported: the
+       lanes then wait for every entry validated at the lookup to drain and read memory, which
+       gives the newest byte, and it also occurs without an upset when a load waits in the match
+       stage during a tag repair while its ring is validated. ``newer_open`` is not read by
+       forwarding, and a cleared ``newer_open`` surfaces at the next VP as a cleared
+       ``newer_validated``, which the same check catches.
+     - ``make unit-forward`` places two validated entries of one word so that the OR of their slots
+       is the older one, clears the older entry's flag and checks the state error and the squash
+       (without the check the load returned 0x11), then sets both flags and checks a correct
+       answer with no error. Assertion ``a_newest_conflict_reported`` in
+       ``srr_forward_checker.sv``. No top-level run injects into the newer flags.
    * - R25
      - The requirements ask the self-test to exercise the Hsiao checkers and kyupy to find at least
        95% of their stuck-at faults. R23 adds 128 (42,35) checkers, more than twice the gates of the
