@@ -1578,8 +1578,13 @@ module srr_journal_tb;
         step();
       end
       directed_validate = 1'b1;
-      step();
+      guard = 0;
+      do begin
+        step();
+        guard++;
+      end while (!validate[0] && guard < 20);
       directed_validate = 1'b0;
+      step();
       if (variant == 0 && !dut.validate_pending_q[0]) begin
         fail("the VP did not meet the store in the insert pipeline");
       end
