@@ -329,7 +329,8 @@ Findings
      - ``make unit-journal`` checks in every cycle of its random and directed traffic that a ring
        reads empty only with no store of its context held anywhere, and has a directed case with a
        VP that meets the last store in the insert pipeline. The check found no violation in the
-       random phases before the change (about 90,000 ring checks) or in a short run after it.
+       random phases before the change (about 90,000 ring checks) or after it (44,256 checks, the
+       directed case included).
        No top-level test yet puts a device load right behind a store with the memory model
        checking that the device read follows the store's B.
    * - R18
