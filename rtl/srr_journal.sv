@@ -105,6 +105,7 @@ module srr_journal
   // Epoch close
   logic              [      NumContexts-1:0]                      validate_request;
   logic              [      NumContexts-1:0]                      validate_pending_q;
+  logic              [      NumContexts-1:0]                      discard_pending_q;
   logic              [      NumContexts-1:0]                      ring_validate;
   logic              [      NumContexts-1:0]                      ring_discard;
 
@@ -277,15 +278,19 @@ module srr_journal
     assign ring_validate[ring] = validate_request[ring] && !inflight_ring_busy[ring];
     assign intake_hold[ring] = validate_pending_q[ring] && inflight_ring_busy[ring];
 
-    // A discard while the close waits finds no store of its own epoch, so the stores of the
-    // closing epoch are kept
-    assign ring_discard[ring] = seq_journal_discard_i[ring] && !validate_pending_q[ring];
+    // Apply a discard that meets a waiting close in the cycle after the close. Its epoch then
+    // has no entry left, but the claims of its stores dropped at the port must still return.
+    assign ring_discard[ring] = (seq_journal_discard_i[ring] || discard_pending_q[ring]) &&
+        !validate_pending_q[ring];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         validate_pending_q[ring] <= 1'b0;
+        discard_pending_q[ring]  <= 1'b0;
       end else begin
         validate_pending_q[ring] <= validate_request[ring] && inflight_ring_busy[ring];
+        discard_pending_q[ring]  <= (seq_journal_discard_i[ring] || discard_pending_q[ring]) &&
+            validate_pending_q[ring];
       end
     end
   end

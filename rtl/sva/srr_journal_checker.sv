@@ -71,6 +71,7 @@ module srr_journal_checker
   srr_slot_t [NumContexts-1:0]                     pending_allocations;
   logic      [NumContexts-1:0]                     ring_active;
   logic      [NumContexts-1:0]                     open_left;
+  logic      [NumContexts-1:0]                     discard_owed_q;
   logic                                            open_duplicate;
   logic      [   NumBanks-1:0]                     bank_grant_count_ok;
   // Only the flags of the repaired entry are checked
@@ -269,6 +270,27 @@ module srr_journal_checker
     a_discard_clears_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_discard[ring] |=> !open_left[ring]);
+
+    // Track a discard held back by a waiting close
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        discard_owed_q[ring] <= 1'b0;
+      end else begin
+        discard_owed_q[ring] <= (seq_journal_discard_i[ring] || discard_owed_q[ring]) &&
+            !ring_discard[ring];
+      end
+    end
+
+    // A discard waits only for the close and returns the claims of its dropped stores
+    a_discard_not_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (seq_journal_discard_i[ring] || discard_owed_q[ring]) && !validate_pending_q[ring] |->
+        ring_discard[ring]);
+
+    a_discard_returns_claims :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_discard[ring] && !mode_change |=>
+        ring_claimed[ring] == journal_rings_o[ring].validated_count);
   end
 
   // The mode changes only with both rings empty, since the pointers restart at zero
