@@ -479,9 +479,11 @@ journal keeps the validate as pending for the ring until its in-flight table is 
 validates the ring in the cycle after the last of those stores lands. While the validate is
 pending, the intake takes no store of that ring, so a store of the next epoch can neither
 coalesce into an entry of the closing epoch nor land in the closing range. A discard that arrives
-while the validate is pending is ignored, because the ring then holds no store of the discarded
-epoch. The close waits only on the landing of decided stores, which takes 1 to 2 cycles with
-the bank free.
+while the validate is pending is applied in the cycle after the validate. The ring then holds no
+entry of the discarded epoch, but the claims of its stores that the squashed ports dropped before
+the intake must still be returned, or the ring never counts as empty and a device load of the
+context waits forever. The close waits only on the landing of decided stores, which takes 1 to 2
+cycles with the bank free.
 
 An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
 cycle and three cycles in the table, so with one store every four cycles the conditions never
