@@ -552,10 +552,16 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        watchdog (2,000,000 cycles) then expires in the fifth case, so the cases on core 0 and in
        split mode have not run to completion. Listed as a known failure.
    * - ``device_second_store``
-     - Hangs until the bench watchdog. Listed as a known failure, not yet analysed.
+     - The lockstep case passes with one recovery of 24 cycles. The split case hangs until the
+       bench watchdog: the rollback's discard met an epoch close that waited for a landing store
+       and was dropped, so the claim of the squashed second device store stayed and the next
+       device load waited for an empty ring forever. The journal now applies such a discard
+       after the close. The run has not been repeated on the fix and stays a known failure.
    * - ``drain_device_pending``
-     - Core 1 receives a B response with no write accepted, then the run hangs until the
-       watchdog. Listed as a known failure, not yet analysed.
+     - The drain with the device load waiting completes. After the switch to lockstep, core 1
+       still holds its split-mode program, traps at the restored PC and escalates the block
+       through the AXI request compare (cause 12), so it then sees the mirror of core 0's B.
+       This is a testbench fault. Listed as a known failure.
    * - ``drain_switch_error``
      - Pass. Lockstep to split and back under traffic with a parity error in two handshakes.
        It failed for a while on a reference-model fault: memory writes carry one AXI ID, and
