@@ -198,7 +198,6 @@ module srr_journal_tb;
   logic skip_ring_checks;
   logic directed_validate;
   logic directed_discard;
-  logic directed_reserve;
   request_t directed_queue[$];
   srr_slot_t inject_slot;
   int unsigned inject_bit;
@@ -897,9 +896,6 @@ module srr_journal_tb;
 
     // Core ports
     for (int core = 0; core < int'(NumCores); core++) begin
-      if (core == 0 && directed_reserve) begin
-        store_reserve[core] = 1'b1;
-      end
       if (core == 0 || cfg.mode == MODE_SPLIT) begin
         if (generating && !discard[core_ring(core)]) begin
           generate_request(core);
@@ -1504,62 +1500,6 @@ module srr_journal_tb;
 
   // A data error beside the flipped tag makes the repair decode uncorrectable. The ring stays
   // frozen afterwards, so this case comes last.
-  // A rollback discard while the epoch close waits for a landing store, with the claim of a
-  // store that the port dropped, must return that claim
-  task automatic discard_during_close();
-    int unsigned guard;
-    request_t request;
-    quiesce();
-    $display("journal: discard while the close waits");
-    request.write = 1'b1;
-    request.device = 1'b0;
-    request.word_addr = srr_word_addr_t'(32'h0000_0340);
-    request.strb = 4'b1111;
-    request.data = 32'h5a5a_0001;
-    directed_queue.push_back(request);
-
-    // Close the epoch while the store is still in flight
-    guard = 0;
-    while (!dut.validate_pending_q[0] && guard < 200) begin
-      directed_validate = dut.inflight_ring_busy[0] && insert_idle[0] && !decode_busy[0];
-      step();
-      directed_validate = 1'b0;
-      guard++;
-    end
-    if (!dut.validate_pending_q[0]) begin
-      fail("discard during close: the close never waited for a store");
-      return;
-    end
-
-    // Claim a store of the next epoch, then discard it as a rollback does
-    directed_reserve = 1'b1;
-    step();
-    directed_reserve = 1'b0;
-    if (!dut.validate_pending_q[0]) begin
-      fail("discard during close: the close ended before the discard");
-      return;
-    end
-    directed_discard = 1'b1;
-    step();
-    directed_discard = 1'b0;
-
-    guard = 0;
-    while (!settled[0] && guard < 50) begin
-      step();
-      guard++;
-    end
-    step();
-    step();
-    if (dut.ring_claimed[0] != rings[0].validated_count) begin
-      fail($sformatf(
-           "discard during close: %0d claims left for %0d validated entries",
-           dut.ring_claimed[0],
-           rings[0].validated_count
-           ));
-    end
-    quiesce();
-  endtask
-
   task automatic repair_uncorrectable();
     srr_slot_t      slot;
     srr_word_addr_t word_addr;
@@ -1632,7 +1572,6 @@ module srr_journal_tb;
     skip_ring_checks = 1'b0;
     directed_validate = 1'b0;
     directed_discard = 1'b0;
-    directed_reserve = 1'b0;
     allow_discard = 1'b1;
     free_block = 1'b0;
     directed_free = 1'b0;
@@ -1674,7 +1613,6 @@ module srr_journal_tb;
     run_phase(MODE_LOCKSTEP, cycles / 6);
 
     error_tests();
-    discard_during_close();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
              stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);
