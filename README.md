@@ -178,7 +178,7 @@ as KNOWN without failing.
 |---|---|---|
 | `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
 | `restore_restart` | failing test | The four lockstep cases on core 1 pass (22 to 24 cycles to the last restart), then the bench watchdog of 2,000,000 cycles expires in the fifth case, because every case runs `sort` to its end; the last three cases have not run to completion |
-| `device_second_store` | failing test | In split mode the parity error's rollback discard arrived while the epoch close waited for a landing store, and the journal dropped it. The claim of the second device store, squashed at the port, then stayed, the ring never counted as empty and the next device load waited forever. The journal now applies such a discard in the cycle after the close (`make unit-journal` case), but the top-level run has not been repeated on the fix |
+| `device_second_store` | failing test | In split mode the parity error's rollback discard arrived while the epoch close waited for a landing store, and the journal dropped it. The claim of the second device store, squashed at the port, then stayed, the ring never counted as empty and the next device load waited forever. The journal now applies such a discard in the cycle after the close, with bound assertions for it, but neither the top-level run nor a unit case has been run on the fix |
 | `drain_device_pending` | failing test | Testbench fault: the switch from split to lockstep does not load core 0's program into core 1, so core 1 traps at the restored PC, the AXI request compare escalates with cause 12, and core 1 then receives the mirror of core 0's B. The block behaves as specified up to that point |
 | `split_rollback_drain` | failing test | The bench's check that the other ring drains a write during each recovery fails in 2 of 5 recoveries per direction. The bench does not check that the ring then held validated entries, so it may be a bench fault |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
