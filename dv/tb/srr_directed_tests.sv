@@ -1722,6 +1722,8 @@ module srr_directed_tests;
                              "%s: %0d device reads when drained", what, device_ar_count));
     srr_tb_top.reg_write(RegCtrl, 32'h0);
     srr_tb_top.mode = MODE_LOCKSTEP;
+    // Give core 1 core 0's program, as a lockstep start does
+    srr_tb_top.u_core1.load_hex(srr_tb_top.program_file[0]);
     srr_tb_top.reg_write(RegCommand, CommandResume);
     srr_tb_top.u_tests.wait_status(StatusDrained | StatusMode, 32'h0, {what, ": resume"});
     srr_tb_top.wait_halt();
