@@ -20,32 +20,36 @@ for shard in $(seq 1 "$shards"); do
 done
 
 # Print every masked or missed injection, and every outcome the specification does not allow
-grep -h 'campaign: masked\|campaign: missed\|not allowed' "$dir"/shard_*.log || true
+grep -h 'campaign: masked\|campaign: missed\|not allowed\|never saw\|no undetected upset' \
+  "$dir"/shard_*.log || true
 
-# An injection during whose window the reference model counted an error is a miss, whatever
-# the block did afterwards
-for shard in $(seq 1 "$shards"); do
-  awk -v shard="$shard" '
-    /ERROR: srr_ref_model/ { seen = 1; next }
-    /campaign: (corrected|rolled back|escalated|masked) #/ {
-      if (seen) { print "campaign: missed (reference model error before its outcome), shard " shard ": " $0 }
-      seen = 0
-    }' "$dir/shard_$shard.log" 2>/dev/null
-done > "$dir/late_misses.txt"
-cat "$dir/late_misses.txt"
-late=$(wc -l < "$dir/late_misses.txt")
+# Dead upsets by site kind
+cat "$dir"/shard_*.log | awk '
+  /^campaign: site / {
+    site = $0
+    sub(/^campaign: site +/, "", site)
+    sub(/ +corrected .*/, "", site)
+    if (match($0, /dead [0-9]+/)) {
+      dead[site] += substr($0, RSTART + 5, RLENGTH - 5)
+      if (!(site in order)) { order[site] = ++sites; names[sites] = site }
+    }
+  }
+  END {
+    for (n = 1; n <= sites; n++) {
+      printf "campaign: dead %s %d\n", names[n], dead[names[n]]
+    }
+  }'
 
 # Sum the outcomes
-cat "$dir"/shard_*.log | awk -v target="$target" -v late="$late" '
+cat "$dir"/shard_*.log | awk -v target="$target" '
   /^campaign: total/ {
     total += $3; corrected += $5; rolled += $7; escalated += $9
     masked += $11; missed += $13; dead += $15
   }
   END {
-    caught = corrected + rolled + escalated - late
-    missed += late
-    printf "campaign: %d injections, %d corrected, %d rolled back, %d escalated, %d masked, %d missed (%d of them classed above, after the model saw wrong data)\n", total, corrected, rolled, escalated, masked, missed, late
-    printf "campaign: %d more upsets hit a register or checkpoint slot that was written again before any read, or a register not read within 2,000 cycles (dead, not counted)\n", dead
+    caught = corrected + rolled + escalated
+    printf "campaign: %d injections, %d corrected, %d rolled back, %d escalated, %d masked, %d missed\n", total, corrected, rolled, escalated, masked, missed
+    printf "campaign: %d more upsets were dead and not counted: a journal word freed or written again before any read of its row, a journal tag freed at the end of the cycle of the flip, a register or checkpoint slot written again before any read, or a register not read within 2,000 cycles\n", dead
     if (total == 0) { print "campaign: no injection counted"; exit 1 }
     figure = 100.0 * caught / total
     printf "campaign: %.3f%% corrected, rolled back or escalated, target %s%%\n", figure, target

@@ -58,6 +58,7 @@ module srr_campaign;
   longint unsigned counts[NumSites][NumOutcomes];
   int unsigned injections_done;
   injection_t masked_in_round[$];
+  int unsigned missed_in_round;
   logic [31:0] random_state;
 
   // Epoch bookkeeping for the trap and SYSTEM window and the retry limit
@@ -135,7 +136,7 @@ module srr_campaign;
           item.slot,
           item.validated ? "validated" : "open",
           item.address,
-          item.mask[39:0]
+          item.mask
       );
       SITE_CHECKPOINT:
       where = $sformatf(
@@ -249,9 +250,12 @@ module srr_campaign;
           else if (outcome == OUTCOME_ESCALATED) reason = "a single code error escalated";
           else if (outcome == OUTCOME_ROLLED_BACK && item.validated)
             reason = "a validated entry rolled back";
-        end else if (!(cause inside {4'(ERR_TAG_PARITY), 4'(ERR_JOURNAL_DOUBLE)}) ||
-                     (item.bits == 1 && cause != 4'(ERR_TAG_PARITY))) begin
-          reason = "cause is neither TAG_PARITY nor, for two bits, JOURNAL_DOUBLE";
+        end else if (item.bits == 1 &&
+                     !(cause inside {4'(ERR_TAG_PARITY), 4'(ERR_JOURNAL_SINGLE)})) begin
+          // A read already in flight decodes the flipped field as a single error
+          reason = "cause is neither TAG_PARITY nor JOURNAL_SINGLE";
+        end else if (item.bits == 2 && cause != 4'(ERR_JOURNAL_DOUBLE)) begin
+          reason = "cause is not JOURNAL_DOUBLE";
         end else if (item.bits == 1 && outcome == OUTCOME_ESCALATED) begin
           reason = "a single tag error escalated, where the repair decode is correctable";
         end else if (outcome == OUTCOME_ROLLED_BACK && item.validated) begin
@@ -276,57 +280,33 @@ module srr_campaign;
           reason = "cause is not one that a register upset can raise";
       end
       default: begin
+        // The core raises its parity error with the flipped record
         if (outcome != OUTCOME_ROLLED_BACK) reason = "a commit upset did not roll back";
-        else if (!(cause == 4'(ERR_STORE_CHECK) || (lockstep && cause == 4'(ERR_COMMIT_MISMATCH))))
+        else if (!(cause inside {4'(ERR_PARITY), 4'(ERR_STORE_CHECK)} ||
+                   (lockstep && cause == 4'(ERR_COMMIT_MISMATCH))))
           reason = "cause is not one that a commit upset can raise";
       end
     endcase
     return reason.len() == 0;
   endfunction
 
-  // A validated word whose predicted entry has already gone out on the memory port is only
-  // read again by a load, so its SRAM word no longer counts as live
-  function automatic bit read_out(input int ctx, input logic [31:0] address);
-    bit issued;
-    issued = 1'b0;
-    foreach (srr_tb_top.u_model.journal[ctx][index]) begin
-      if ({srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00} == address) begin
-        if (srr_tb_top.u_model.journal[ctx][index].state != 2) begin
-          return 1'b0;
-        end
-        issued = 1'b1;
-      end
-    end
-    return issued;
-  endfunction
-
   // Live sites: occupied journal entries, checkpoint and dirty log slots, registers, records
   task automatic choose_site(output injection_t item);
     int unsigned occupied[$];
-    int unsigned unread[$];
     int unsigned weight[NumSites];
     int unsigned total;
     int unsigned pick;
     logic [NumCores-1:0] cores;
     occupied.delete();
-    unread.delete();
     for (int slot = 0; slot < JournalEntries; slot++) begin
       if (srr_tb_top.u_sites.entry_occupied(slot)) begin
-        logic [31:0] address;
-        int ctx;
         occupied.push_back(slot);
-        address = srr_tb_top.u_sites.entry_address(slot);
-        ctx = (srr_tb_top.mode == MODE_SPLIT && address >= ProgramBase1 &&
-               address < ProgramBase1 + ProgramWindowSize) ? 1 : 0;
-        if (!srr_tb_top.u_sites.entry_validated(slot) || !read_out(ctx, address)) begin
-          unread.push_back(slot);
-        end
       end
     end
     cores = srr_tb_top.running_cores();
 
     // Weigh each site class by its live bits
-    weight[SITE_JOURNAL_WORD] = unread.size() * JournalRamWidth;
+    weight[SITE_JOURNAL_WORD] = occupied.size() * JournalRamWidth;
     weight[SITE_JOURNAL_TAG] = occupied.size() * TagBits;
     weight[SITE_CHECKPOINT] = 0;
     for (int file = 0; file < NumCores; file++) begin
@@ -364,12 +344,12 @@ module srr_campaign;
     item.address = '0;
     case (item.site)
       SITE_JOURNAL_WORD, SITE_JOURNAL_TAG: begin
-        item.slot = (item.site == SITE_JOURNAL_WORD) ? unread[draw()%unread.size()] :
-            occupied[draw()%occupied.size()];
+        item.slot = occupied[draw()%occupied.size()];
         item.validated = srr_tb_top.u_sites.entry_validated(item.slot);
         item.address = srr_tb_top.u_sites.entry_address(item.slot);
-        item.ctx = (srr_tb_top.mode == MODE_SPLIT && item.address >= ProgramBase1 &&
-                    item.address < ProgramBase1 + ProgramWindowSize) ? 1 : 0;
+
+        // Ring p of split mode holds the slots of bank p
+        item.ctx = (srr_tb_top.mode == MODE_SPLIT) ? int'(item.slot % NumBanks) : 0;
         item.core = item.ctx;
         item.mask =
             draw_mask((item.site == SITE_JOURNAL_WORD) ? JournalRamWidth : TagBits, item.bits);
@@ -401,7 +381,10 @@ module srr_campaign;
 
   task automatic apply(input injection_t item);
     case (item.site)
-      SITE_JOURNAL_WORD: srr_tb_top.u_sites.flip_journal_word(item.slot, item.mask[39:0]);
+      SITE_JOURNAL_WORD: begin
+        srr_tb_top.u_sites.flip_journal_word(item.slot, item.mask[JournalRamWidth-1:0]);
+        srr_tb_top.u_sites.watch_journal_word(item.slot);
+      end
       SITE_JOURNAL_TAG: srr_tb_top.u_sites.flip_journal_tag(item.slot, item.mask[TagBits-1:0]);
       SITE_CHECKPOINT:
       srr_tb_top.u_sites.flip_checkpoint(item.index, item.word, item.slot,
@@ -440,13 +423,16 @@ module srr_campaign;
     bit escalated;
     bit dead;
     logic [31:0] info;
+    logic [31:0] error_address;
     logic [31:0] irq_status;
     srr_commit_t record;
     logic [CheckpointCodeWidth-1:0] flipped;
     bit overwritten;
     string reason;
+    int unsigned model_errors;
 
     start = srr_tb_top.cycle;
+    model_errors = srr_tb_top.u_model.error_count();
     settle = 0;
     detected = 1'b0;
     dead = 1'b0;
@@ -470,7 +456,11 @@ module srr_campaign;
 
     forever begin
       @(negedge srr_tb_top.clk);
-      if (srr_tb_top.reset_request || discard_seen[item.ctx] || srr_tb_top.irq) begin
+
+      // A corrected journal upset stays in the entry and can be reported again, so the watch
+      // of a journal site lasts until the entry leaves the journal
+      if (srr_tb_top.reset_request || discard_seen[item.ctx] ||
+          (srr_tb_top.irq && !(item.site inside {SITE_JOURNAL_WORD, SITE_JOURNAL_TAG}))) begin
         detected = 1'b1;
       end
       if (detected) begin
@@ -481,8 +471,23 @@ module srr_campaign;
         continue;
       end
       case (item.site)
-        SITE_JOURNAL_WORD, SITE_JOURNAL_TAG: begin
+        SITE_JOURNAL_WORD: begin
+          // A word written again or freed before any read of its row was never seen
+          if (srr_tb_top.u_sites.journal_word_rewritten() ||
+              (!srr_tb_top.u_sites.entry_occupied(item.slot) &&
+               !srr_tb_top.u_sites.journal_word_read())) begin
+            dead = 1'b1;
+            break;
+          end
           if (!srr_tb_top.u_sites.entry_occupied(item.slot)) begin
+            detected = 1'b1;
+            settle   = 0;
+          end
+        end
+        SITE_JOURNAL_TAG: begin
+          // The drain frees the entry at the end of the first cycle with the flipped tag
+          if (!srr_tb_top.u_sites.entry_occupied(item.slot)) begin
+            dead = srr_tb_top.cycle == start + 1 && !srr_tb_top.irq;
             detected = 1'b1;
             settle   = 0;
           end
@@ -540,10 +545,23 @@ module srr_campaign;
     escalated = srr_tb_top.reset_request;
     rolled = discard_seen[item.ctx];
     srr_tb_top.reg_read(RegErrInfo, info);
+    srr_tb_top.reg_read(RegErrAddr, error_address);
     srr_tb_top.reg_read(RegIrqStatus, irq_status);
-    if (escalated) begin
+    stop = escalated;
+    if (dead && item.site inside {SITE_JOURNAL_WORD, SITE_JOURNAL_TAG}) begin
+      outcome = OUTCOME_DEAD;
+      if (escalated || rolled || info[31]) begin
+        srr_tb_top.error($sformatf(
+                         "campaign: %s, ERR_INFO %08x, %s, but the block never saw the upset",
+                         describe(
+                             item
+                         ),
+                         info,
+                         escalated ? "escalated" : rolled ? "rolled back" : "error logged"
+                         ));
+      end
+    end else if (escalated) begin
       outcome = OUTCOME_ESCALATED;
-      stop = 1'b1;
     end else if (rolled) begin
       outcome = OUTCOME_ROLLED_BACK;
     end else if (info[31]) begin
@@ -555,7 +573,7 @@ module srr_campaign;
     end
     if (!outcome_allowed(item, outcome, info, reason)) begin
       srr_tb_top.error($sformatf(
-                       "campaign: %s %s, ERR_INFO %08x, not allowed: %s",
+                       "campaign: %s %s, ERR_INFO %08x, ERR_ADDR %08x, not allowed: %s",
                        describe(
                            item
                        ),
@@ -563,10 +581,29 @@ module srr_campaign;
                            outcome
                        ),
                        info,
+                       error_address,
                        reason
                        ));
     end
-    if (outcome == OUTCOME_MASKED) begin
+    if (item.site == SITE_JOURNAL_WORD) begin
+      srr_tb_top.u_sites.unwatch_journal_word();
+    end
+
+    // Wrong data seen by the reference model makes a miss, whatever the block did afterwards
+    if (srr_tb_top.u_model.error_count() != model_errors) begin
+      srr_tb_top.error($sformatf(
+                       "campaign: missed %s, classed %s, ERR_INFO %08x, after the reference model saw wrong data",
+                       describe(
+                           item
+                       ),
+                       outcome_name(
+                           outcome
+                       ),
+                       info
+                       ));
+      outcome = OUTCOME_MISSED;
+      missed_in_round++;
+    end else if (outcome == OUTCOME_MASKED) begin
       srr_tb_top.note($sformatf("campaign: masked %s", describe(item)));
       masked_in_round.push_back(item);
     end else begin
@@ -657,6 +694,7 @@ module srr_campaign;
     srr_tb_top.boot();
     srr_tb_top.reg_write(RegIrqEnable, IrqWatched);
     masked_in_round.delete();
+    missed_in_round = 0;
 
     injected = 0;
     finished = 1'b0;
@@ -710,7 +748,7 @@ module srr_campaign;
     srr_tb_top.quiesce();
     compare_final(mismatches);
     if (mismatches != 0) begin
-      if (masked_in_round.size() == 0) begin
+      if (masked_in_round.size() == 0 && missed_in_round == 0) begin
         srr_tb_top.error($sformatf(
                          "campaign: round %0d ends with %0d mismatches and no undetected upset",
                          round,

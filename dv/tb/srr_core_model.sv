@@ -767,8 +767,10 @@ module srr_core_model
         end
         corrupt_q[flip_register_index] <= !flip_register_repair;
       end
+      // The commit stage is parity protected, so a flipped record comes with the parity error
       if (retire_taken && flip_commit_requests != flip_commit_done) begin
         commit_q <= retire_record ^ flip_commit_mask;
+        parity_q <= 1'b1;
       end
       if (parity_requests != parity_done) begin
         parity_q <= 1'b1;

@@ -45,10 +45,19 @@ module srr_upset_sites
   int unsigned checkpoint_slot;
   logic [CheckpointCodeWidth-1:0] checkpoint_mask;
 
+  // Accesses to the watched SRAM row after a flip; the first one decides whether it is read
+  int unsigned watch_slot;
+  bit watch_armed;
+  bit watch_read;
+  bit watch_rewritten;
+
   initial begin
     ram_requests = 0;
     tag_requests = 0;
     checkpoint_requests = 0;
+    watch_armed = 1'b0;
+    watch_read = 1'b0;
+    watch_rewritten = 1'b0;
   end
 
   // Journal SRAM words: entry s sits in bank s mod 2, row s / 2
@@ -58,6 +67,23 @@ module srr_upset_sites
         srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] =
             srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.memory[ram_slot/NumBanks] ^
             ram_mask;
+      end
+    end
+  end
+
+  // Sample each bank's port at the edge where the wrapper takes the access
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_watch
+    always @(posedge srr_tb_top.clk) begin
+      if (watch_armed && watch_slot % NumBanks == bank &&
+          srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.req_i &&
+          32'(srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.addr_i) ==
+          watch_slot / NumBanks) begin
+        if (srr_tb_top.u_dut.u_journal.g_bank[bank].u_bank.u_ram.write_i) begin
+          watch_rewritten = 1'b1;
+        end else begin
+          watch_read = 1'b1;
+        end
+        watch_armed = 1'b0;
       end
     end
   end
@@ -121,6 +147,28 @@ module srr_upset_sites
     ram_mask = mask;
     ram_requests++;
   endtask
+
+  // Watch the SRAM row of an entry from the next edge on
+  task automatic watch_journal_word(input int unsigned slot);
+    watch_slot = slot;
+    watch_read = 1'b0;
+    watch_rewritten = 1'b0;
+    watch_armed = 1'b1;
+  endtask
+
+  task automatic unwatch_journal_word();
+    watch_armed = 1'b0;
+  endtask
+
+  // The first access to the watched row since the flip was a read
+  function automatic bit journal_word_read();
+    return watch_read;
+  endfunction
+
+  // The first access to the watched row since the flip was a write
+  function automatic bit journal_word_rewritten();
+    return watch_rewritten;
+  endfunction
 
   task automatic flip_journal_tag(input int unsigned slot, input logic [TagBits-1:0] mask);
     tag_slot = slot;

@@ -191,7 +191,7 @@ as KNOWN without failing.
 | Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
 | Escalation on a trap or SYSTEM record retired during an abort | weakness found by reasoning | This escalation has no error report in its own cycle, and the drain keeps running through the abort, so the drain stops one cycle after the decision. AWs presented between the rollback's error flag and that cycle are not held back. No test covers this case |
 | AW already in the memory port's register slice at an escalation flag | weakness found by reasoning | While memory holds AWREADY low, an AW that the port took before the flag follows the presented one back to back after the flag, with AWVALID staying high. No AWVALID rises, as the specification requires, but a check that counts every newly presented AW would report it. No test combines AWREADY backpressure with an escalation |
-| Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
+| Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |

@@ -113,7 +113,7 @@ reported there with `srr_tb_top.error()`.
 | `flip_register(int index, int bit_index)` | Flips one bit of a register at the next edge (index 0 flips the PC) |
 | `flip_register_bits(int index, logic [31:0] mask)` | Flips the set bits of a register at the next edge |
 | `repair_register_bits(int index, logic [31:0] mask)` | Flips them back and clears the register's flipped mark |
-| `flip_commit(int bit_index)`, `flip_commit_bits(mask)` | Flips bits of the next valid commit record (bits of the packed `srr_commit_t`) |
+| `flip_commit(int bit_index)`, `flip_commit_bits(mask)` | Flips bits of the next valid commit record (bits of the packed `srr_commit_t`) and raises the parity error with it |
 | `raise_parity_error()` | Pulses the parity-error output for one cycle |
 | `register_corrupt(int index)` | The register was flipped and has not been written since |
 
@@ -121,6 +121,13 @@ A flipped register carries a mark until it is next written (by a retiring instru
 restore beat, or for the PC every retirement and restart). The core raises `parity_error_o`
 together with the commit record of an instruction that read a marked source register or was
 fetched through a marked PC, so the parity input is high in the cycle that record is presented.
+
+The model's commit stage is parity protected as well. A record flipped by `flip_commit` or
+`flip_commit_bits` is presented with `parity_error_o` high in the same cycle, in both modes. In
+split mode the block checks only the store fields of a record, so the core's own parity input is
+what reports a flipped PC, instruction or destination value there. In lockstep the commit compare
+sees the difference too. A core whose commit stage carries no such protection would leave those
+split-mode flips unseen.
 
 Timing: one instruction per cycle. A store presents AW and W together in the cycle it executes
 and retires at the edge where both handshakes are done. A load presents AR in its cycle and
@@ -135,8 +142,7 @@ lets the instruction of the current cycle finish and raises `halted` after it. A
 The `campaign` test runs program rounds (sort, crc, matmul and list in turn, lockstep and split
 mode alternately, random memory timing, interval 256) and injects single- and double-bit upsets
 into live state, one every half to one and a half intervals: the SRAM word (data and check bits)
-of an occupied entry that the drain has not yet read out, the tag flops (word address, mask,
-device flag, parity) of an occupied entry, the checkpoint slot of a word or its log slot while
+of an occupied entry, the tag flops (word address, mask, device flag, parity) of an occupied entry, the checkpoint slot of a word or its log slot while
 the word is dirty (file 0 only in lockstep), a register or the PC of a running core, or its next
 commit record. The site class is drawn with a weight equal to its live bits at that moment. The
 first `+single_runs=K` rounds carry one injection each, and the test stops at `+injections=N`.
@@ -151,8 +157,12 @@ outputs and the error log (interrupts ROLLBACK, CORRECTED and ESCALATION are ena
 | corrected | ERR_INFO holds an error and no rollback or escalation followed |
 | masked | nothing, within the bound |
 | missed | masked, but the round's final compare then failed |
-| dead | a register or checkpoint slot written again before any read, or a register not read within 2,000 cycles (then flipped back); not counted |
+| dead | not counted, and replaced by a new injection: a journal SRAM word freed or written again before any read of its row, a journal tag whose entry the drain freed at the end of the cycle of the flip (the repair skips an entry freed then), a register or checkpoint slot written again before any read, or a register not read within 2,000 cycles (then flipped back) |
 
+Whether a journal SRAM word is read is decided from the bank's SRAM wrapper (`srr_ram_1p`):
+the first access to the entry's row after the flip is either a read (the upset is live) or a write
+(dead). A corrected journal upset stays in the entry and can be reported again by a later read, so
+the watch of a journal site lasts until the entry leaves the journal, whatever is logged before.
 The bound is the entry's release from the journal plus the 48-cycle recovery budget for journal
 sites, 1,000 cycles for checkpoint slots (the specification gives no scrub period), the read or
 overwrite of a register, and 64 cycles after the flipped record for commit outputs. Every class
@@ -165,8 +175,9 @@ does not escalate ends with the compare against the golden state, leaving out re
 still carry an unread flip.
 
 `make campaign` runs `CAMPAIGN_SHARDS` shards on seeds 1 and up, `CAMPAIGN_INJECTIONS` in all,
-prints every masked or missed injection and every outcome that was not allowed, and sums the
-figure; it fails below 99.9%, on a failed shard, or on a shard log without its closing lines.
+prints every masked or missed injection and every outcome that was not allowed, prints the dead
+count of each site kind, and sums the figure. It fails below 99.9%, on a failed shard, or on a
+shard log without its closing lines.
 
 ## Recovery time (`u_recovery`)
 
