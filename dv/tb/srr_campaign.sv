@@ -674,6 +674,7 @@ module srr_campaign;
     int unsigned mismatches;
     bit finished;
     bit stop;
+    bit replace;
     string program_names[4] = '{"sort", "crc", "matmul", "list"};
 
     mode = srr_mode_e'(round % 2);
@@ -699,6 +700,7 @@ module srr_campaign;
     injected = 0;
     finished = 1'b0;
     stop = 1'b0;
+    replace = 1'b0;
     fork
       begin
         while ((srr_tb_top.at_halt & srr_tb_top.running_cores()) != srr_tb_top.running_cores() &&
@@ -712,7 +714,10 @@ module srr_campaign;
         while (!finished && !stop && injections_done < limit && !(single && injected > 0)) begin
           injection_t item;
           outcome_e   outcome;
-          srr_tb_top.wait_cycles(draw_range(interval / 2, 3 * interval / 2));
+          // A dead upset left nothing behind, so its replacement needs no gap
+          if (!replace) begin
+            srr_tb_top.wait_cycles(draw_range(interval / 2, 3 * interval / 2));
+          end
           @(negedge srr_tb_top.clk);
           if (finished || srr_tb_top.reset_request) begin
             break;
@@ -732,6 +737,7 @@ module srr_campaign;
           apply(item);
           classify(item, outcome, stop);
           count(item, outcome);
+          replace = outcome == OUTCOME_DEAD;
           if (outcome != OUTCOME_DEAD) begin
             injected++;
           end
