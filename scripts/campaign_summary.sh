@@ -49,7 +49,7 @@ cat "$dir"/shard_*.log | awk -v target="$target" '
   END {
     caught = corrected + rolled + escalated
     printf "campaign: %d injections, %d corrected, %d rolled back, %d escalated, %d masked, %d missed\n", total, corrected, rolled, escalated, masked, missed
-    printf "campaign: %d more upsets were dead and not counted: a journal word freed or written again before any read of its row, a journal tag freed at the end of the cycle of the flip, a register or checkpoint slot written again before any read, or a register not read within 2,000 cycles\n", dead
+    printf "campaign: %d more upsets were dead and not counted: a journal word freed or written again before any read of its row, a journal tag freed at the end of the cycle of the flip, a register or checkpoint slot written again or a checkpoint slot left by its word before any read, or a register not read within 2,000 cycles\n", dead
     if (total == 0) { print "campaign: no injection counted"; exit 1 }
     figure = 100.0 * caught / total
     printf "campaign: %.3f%% corrected, rolled back or escalated, target %s%%\n", figure, target

@@ -493,13 +493,24 @@ module srr_campaign;
           end
         end
         SITE_CHECKPOINT: begin
-          // A slot written again since the flip no longer holds the upset
+          // A slot written again since the flip no longer holds the upset, and a slot that
+          // holds neither the checkpoint nor the dirty log of its word is no longer read
           if (srr_tb_top.cycle == start + 1) begin
             flipped = srr_tb_top.u_sites.checkpoint_value(item.index, item.word, item.slot);
           end else if (srr_tb_top.u_sites.checkpoint_value(
                   item.index, item.word, item.slot
               ) != flipped) begin
             overwritten = 1'b1;
+          end
+          if (srr_tb_top.u_sites.checkpoint_slot_of(item.index, item.word) != item.slot &&
+              !srr_tb_top.u_sites.checkpoint_dirty_word(item.index, item.word)) begin
+            overwritten = 1'b1;
+          end
+
+          // Settle first, so that a scrub correction written back before its report is classed
+          if (overwritten) begin
+            detected = 1'b1;
+            settle   = 0;
           end
           if (srr_tb_top.cycle - start > 64'(CheckpointWindow)) break;
         end
