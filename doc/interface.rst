@@ -302,8 +302,8 @@ records.
 Memory port
 -----------
 
-The memory port is an AXI4 master of 32 bits. Every output toward memory leaves a register, so
-memory sees no combinational path from inside the block.
+The memory port is an AXI4 master of 32 bits. Every output toward memory is driven from
+registers, and none depends combinationally on an input from memory.
 
 .. list-table:: Memory-port requests
    :header-rows: 1
@@ -338,7 +338,7 @@ memory sees no combinational path from inside the block.
        journal entry, WLAST marks the last beat.
      - One
 
-A W beat may be presented before, with or after its AW, as AXI4 allows. Memory must answer
+A W beat is presented no earlier than the cycle after its AW is first presented. Memory must answer
 writes and reads in order per ID, as AXI4 requires. Every access is non-bufferable, because the
 ordering of device writes below relies on each B response coming from the final destination.
 
@@ -787,9 +787,11 @@ belongs to the epoch that the error discards.
 Retry limit
 ~~~~~~~~~~~
 
-Each context counts the rollbacks of its current epoch, from zero at its VP. An error that would
-roll back when the count already equals RETRY_LIMIT escalates instead and is logged with cause
-11. With RETRY_LIMIT at 0 every such error escalates.
+Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
+starts the restore again counts as a rollback too. An error that would roll back or restart the
+restore when the count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
+With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
+most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -806,9 +808,11 @@ Recovery
 
 A rollback of a context runs as follows. The block registers the error, raises ``abort`` toward
 the context's cores, discards the open epoch (the open journal entries and the checkpoint log),
-drops every request of the context in the core-port queue, the insert pipeline and the in-flight
-store table, squashes its loads in flight, clears the pending-store queue, streams the restore,
-and restarts the cores. The drain keeps running during the whole rollback.
+drops every request of the open epoch in the core-port queue, the insert pipeline and the
+in-flight store table, squashes its loads in flight, clears the pending-store queue, streams the
+restore, and restarts the cores. Stores of a closing epoch that are still landing (see
+`Conditions`_) are not part of the open epoch and are kept. The drain keeps running during the
+whole rollback, apart from a pause of one cycle when the error is reported.
 
 From the cycle the error is registered until the restart of each core, the core's port:
 
@@ -832,8 +836,37 @@ Escalation
 
 On escalation the block stops the drain, aborts and halts both cores, logs the address and
 cause, and raises ``reset_request_o`` and the ESCALATION interrupt, holding both until reset.
-Every beat of a write is decoded before its AWVALID, so no AWVALID rises after the error flag.
-Writes already presented complete as AXI4 requires.
+
+The escalation flag is the cycle in which the block decides the escalation, which is the cycle
+before ``reset_request_o`` rises. After the flag no new AW is presented on the memory port. This
+holds for an AWVALID that would rise and for an AW that would follow an accepted one with AWVALID
+staying high. The AW presented in the flag cycle and every write that memory has already accepted
+complete with all their W beats and their B, as AXI4 requires. No W beat of a write whose AW is
+held back reaches memory. Every beat of a write is decoded before its AW is presented, so an
+uncorrectable word never reaches memory.
+
+The flag follows the detection of the error as listed below. For a trap or SYSTEM record retired
+during the abort of a rollback, the escalation is known only when the record arrives. The writes
+drained between the rollback's flag and that cycle carry validated data that the error did not
+touch.
+
+.. list-table:: Escalation flag by error source
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Source
+     - Escalation flag
+   * - Parity input, commit compare, AXI request compare, pending-store check
+     - The error flag (see `Errors`_)
+   * - Journal insert decode, tag parity check, load decode, checkpoint scrubber and restore
+       stream
+     - One cycle after the decode or check
+   * - Drain decode, tag repair decode, journal state cross-check
+     - Two cycles after the decode or check
+   * - Retry limit or trap window, on an error that would roll back
+     - The flag of that error as above
+   * - Trap or SYSTEM record retired while the context aborts
+     - The cycle after the core presents the record on its commit port
 
 After escalation the journal is frozen, and both ports answer as in `Requests while a context
 does not run`_.
