@@ -406,6 +406,13 @@ module srr_campaign;
         srr_tb_top.u_core1.register_corrupt(int'(index));
   endfunction
 
+  // Parity errors the core has raised, the one presented now included
+  function automatic int unsigned core_parity_errors(input int core);
+    return (core == 0) ?
+        srr_tb_top.u_core0.parity_raised + 32'(srr_tb_top.u_core0.parity_error_o) :
+        srr_tb_top.u_core1.parity_raised + 32'(srr_tb_top.u_core1.parity_error_o);
+  endfunction
+
   function automatic logic core_flips_pending(input int core);
     return (core == 0) ? srr_tb_top.u_core0.flips_pending() : srr_tb_top.u_core1.flips_pending();
   endfunction
@@ -430,9 +437,11 @@ module srr_campaign;
     bit overwritten;
     string reason;
     int unsigned model_errors;
+    int unsigned parity_errors;
 
     start = srr_tb_top.cycle;
     model_errors = srr_tb_top.u_model.error_count();
+    parity_errors = core_parity_errors(item.core);
     settle = 0;
     detected = 1'b0;
     dead = 1'b0;
@@ -515,9 +524,16 @@ module srr_campaign;
           if (srr_tb_top.cycle - start > 64'(CheckpointWindow)) break;
         end
         SITE_REGISTER: begin
+          // The retirement that reads a flipped register can also write it, and every
+          // retirement reads and writes the PC, so a cleared mark with a parity error is a read
           if (!register_corrupt(item.core, item.index)) begin
-            dead = 1'b1;
-            break;
+            if (core_parity_errors(item.core) == parity_errors) begin
+              dead = 1'b1;
+              break;
+            end
+            detected = 1'b1;
+            settle   = 0;
+            continue;
           end
 
           // Undo an upset that no instruction read in the window, so that a late read cannot
