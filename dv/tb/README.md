@@ -159,7 +159,7 @@ outputs and the error log (interrupts ROLLBACK, CORRECTED and ESCALATION are ena
 | corrected | ERR_INFO holds an error and no rollback or escalation followed |
 | masked | nothing, within the bound |
 | missed | masked, but the round's final compare then failed |
-| dead | not counted, and replaced by a new injection: a journal SRAM word freed or written again before any read of its row, a journal tag whose entry the drain freed at the end of the cycle of the flip (the repair skips an entry freed then), a register or checkpoint slot written again before any read, a checkpoint slot that holds neither the checkpoint nor the dirty log of its word any more (after a VP or a rollback) before any read, or a register not read within 2,000 cycles (then flipped back) |
+| dead | not counted, and replaced by a new injection: a journal SRAM word freed or written again before any read of its row, a journal tag whose entry the drain freed at the end of the cycle of the flip (the repair skips an entry freed then), a register or checkpoint slot written again before any read (a retirement that reads a flipped register and writes it, as every retirement does with the PC, raises the parity error and counts as a read), a checkpoint slot that holds neither the checkpoint nor the dirty log of its word any more (after a VP or a rollback) before any read, or a register not read within 2,000 cycles (then flipped back) |
 
 Whether a journal SRAM word is read is decided from the bank's SRAM wrapper (`srr_ram_1p`):
 the first access to the entry's row after the flip is either a read (the upset is live) or a write
