@@ -103,7 +103,8 @@ of every program run.
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 552 rollbacks in 18 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 244859 from the commit compare, restart at 244883) | yes | `make recovery` after `make top-test` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
-| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 89.3% of 300 (5 of the 16 shards, seeds 1 to 5, 60 each): 114 corrected, 44 rolled back, 115 escalated, 27 masked, 5 missed | no | `make campaign` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 96.96% of 1,250 (shard 1, seed 1, on the design before the containment and tag-code changes): 466 corrected, 283 rolled back, 463 escalated, 38 masked, 0 missed by the bench's count, 508 more dead | no | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
+| Run time of one campaign shard of 1,250 injections | none | 653 s wall, 598 s CPU, at a load average of 10 to 20 on the shared 8-core machine; 16 shards on 8 free cores are therefore expected to take 20 to 25 minutes | | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.63% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
@@ -187,8 +188,8 @@ as KNOWN without failing.
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. No test places an error in this window |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
-| Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. The design has since stopped the drain and the port's AW intake in the cycle of every error report, which covers the scrubber and restore-stream double errors (`make unit-sequencer`, checkpoint double error cases), but the campaign has not been re-run. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
-| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
+| Upset campaign figure 96.96% against 99.9% (`make campaign`, shard 1 alone) | missed target | Of the 38 masked upsets of shard 1, 37 are double tag flips of validated entries that tag parity misses and 1 is a single flip of a checkpoint slot that was neither read nor written again within the 1,000-cycle bound. The campaign now also classes a slot as dead when it stops holding the checkpoint or the dirty log of its word, which may account for it; this was not checked. The double tag flips also gave 4 reference-model errors (loads that missed their entry, and drain writes out of order after a flipped word address), so the shard fails. No outcome broke the error outcome table. On a trial build with the tag code merged, `campaign_ci` (60 injections) reached 100%, but shard 1 stopped at about injection 328 on the assertion `a_coalesce_into_open` (see below). The full campaign has not been run on any design |
+| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards. Only shard 1 was run on the design before the containment and tag-code merges, and shard 1 and `campaign_ci` on a trial build with the tag code |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
