@@ -151,7 +151,8 @@ perf: $(DV_SIM) $(DV_CASES)/perf_0.hex $(DV_CASES)/perf_1.hex \
 	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_latency.log
 
 # Upset campaign: shards of the campaign test on different seeds, then the summed figure. Each
-# shard starts with single-injection runs and then carries about one injection per epoch.
+# shard starts with single-injection runs and then carries about one injection per epoch. The
+# shard output is line buffered, because an assertion stops the simulator without flushing it.
 CAMPAIGN_INJECTIONS ?= 20000
 CAMPAIGN_SHARDS     ?= 16
 CAMPAIGN_SINGLE     ?= 2
@@ -166,7 +167,7 @@ campaign: $(DV_SIM) dv-programs dv-golden
 	@rm -rf $(CAMPAIGN_DIR) && mkdir -p $(CAMPAIGN_DIR)
 	@echo "campaign: $(CAMPAIGN_INJECTIONS) injections in $(CAMPAIGN_SHARDS) shards"
 	@seq 1 $(CAMPAIGN_SHARDS) | xargs -P $(JOBS) -I{} sh -c 'cd $(DV_CASES) && \
-	  timeout $(CAMPAIGN_TIMEOUT) $(DV_SIM) +test=campaign +seed=$$(( $(CAMPAIGN_SEED0) + {} )) \
+	  timeout $(CAMPAIGN_TIMEOUT) stdbuf -oL $(DV_SIM) +test=campaign +seed=$$(( $(CAMPAIGN_SEED0) + {} )) \
 	    +injections=$$(( $(CAMPAIGN_INJECTIONS) / $(CAMPAIGN_SHARDS) )) \
 	    +single_runs=$(CAMPAIGN_SINGLE) +timeout=400000000 > $(CAMPAIGN_DIR)/shard_{}.log 2>&1; \
 	  echo "campaign: shard {} $$(grep "^campaign: total" $(CAMPAIGN_DIR)/shard_{}.log || \
