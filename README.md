@@ -177,7 +177,7 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
+| `campaign_ci` | failing test | Not yet run on the merged design and the present bench. Without the tag code, two flipped tag bits of a journal entry pass tag parity, so loads of that word miss the entry and return older memory data. On earlier bench states the run passed without the tag code (98.3%, one double tag flip masked) and on a trial build with it (100%) |
 | `restore_restart` | failing test | The four lockstep cases on core 1 pass (22 to 24 cycles to the last restart), then the bench watchdog of 2,000,000 cycles expires in the fifth case, because every case runs `sort` to its end; the last three cases have not run to completion |
 | `device_second_store` | failing test | The run hangs until the bench watchdog: two device stores to one word in one epoch, with a rollback while the second is held at the port, never complete. Not yet analysed |
 | `drain_device_pending` | failing test | Core 1 receives a B response with no write accepted (lockstep, drain request with a device load pending), then the run hangs until the watchdog. Not yet analysed |
