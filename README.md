@@ -183,7 +183,7 @@ as KNOWN without failing.
 | `drain_device_pending` | failing test | Core 1 receives a B response with no write accepted (lockstep, drain request with a device load pending), then the run hangs until the watchdog. Not yet analysed |
 | `split_rollback_drain` | failing test | The bench's check that the other ring drains a write during each recovery fails in 2 of 5 recoveries per direction. The bench does not check that the ring then held validated entries, so it may be a bench fault |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Tag repair at the top level | not covered | The repair is covered by `make unit-journal` and `make unit-drain` (repair with a waiting load, a repair racing the drain's free and the reallocation of its entry, an uncorrectable repair decode). No top-level test places a tag upset on a validated entry apart from the campaign, which was not re-run on this design |
+| Tag repair at the top level | not covered | The repair is covered by `make unit-journal` and `make unit-drain` (repair with a waiting load, a repair racing the drain's free and the reallocation of its entry, an uncorrectable repair decode). At the top level only the campaign places tag upsets on validated entries. Its shard 1 on the design before the tag code (`make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250`) saw 118 single tag flips of validated entries corrected, 109 by the repair (cause 7) and 9 first by a read already in flight (cause 5) |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. No test places an error in this window |
