@@ -103,8 +103,8 @@ of every program run.
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 552 rollbacks in 18 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 244859 from the commit compare, restart at 244883) | yes | `make recovery` after `make top-test` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
-| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 96.96% of 1,250 (shard 1, seed 1, on the design before the containment and tag-code changes): 466 corrected, 283 rolled back, 463 escalated, 38 masked, 0 missed by the bench's count, 508 more dead | no | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
-| Run time of one campaign shard of 1,250 injections | none | 653 s wall, 598 s CPU, at a load average of 10 to 20 on the shared 8-core machine; 16 shards on 8 free cores are therefore expected to take 20 to 25 minutes | | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 99.920% of 1,250 (shard 1, seed 1, on a trial build of this design with the tag code merged): 486 corrected, 345 rolled back, 418 escalated, 0 masked, 1 missed, 438 more dead. Before the containment and tag-code changes the same shard gave 96.96% (38 masked) | no, 1,250 of 20,000 run | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
+| Run time of one campaign shard of 1,250 injections | none | 534 s wall, 398 s CPU (trial build with the tag code, at a load average of 15 to 25 on the shared 8-core machine); 16 shards on 8 free cores are therefore expected to take 15 to 20 minutes | | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.63% (journal decoders 97.69%, checkpoint decoders 96.50%, comparator 99.37%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
@@ -177,7 +177,7 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| `campaign_ci` | failing test | Not yet run on the merged design and the present bench. Without the tag code, two flipped tag bits of a journal entry pass tag parity, so loads of that word miss the entry and return older memory data. On earlier bench states the run passed without the tag code (98.3%, one double tag flip masked) and on a trial build with it (100%) |
+| `campaign_ci` | failing test | Not run on this branch's merged design. Without the tag code, two flipped tag bits of a journal entry pass tag parity, so loads of that word miss the entry and return older memory data. On a trial build with the tag code and the present bench the run passed (60 injections, 100%) |
 | `device_second_store` | failing test | The run hangs until the bench watchdog: two device stores to one word in one epoch, with a rollback while the second is held at the port, never complete. Not yet analysed |
 | `drain_device_pending` | failing test | Core 1 receives a B response with no write accepted (lockstep, drain request with a device load pending), then the run hangs until the watchdog. Not yet analysed |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
@@ -185,8 +185,8 @@ as KNOWN without failing.
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
 | Lockstep AXI request compare | not in self-test | The self-test drives the commit comparator only; the AXI request compare of `srr_lockstep_axi` has no self-test input and is not in the stuck-at figure |
-| Upset campaign figure 96.96% against 99.9% (`make campaign`, shard 1 alone) | missed target | Of the 38 masked upsets of shard 1, 37 are double tag flips of validated entries that tag parity misses and 1 is a single flip of a checkpoint slot that was neither read nor written again within the 1,000-cycle bound. The campaign now also classes a slot as dead when it stops holding the checkpoint or the dirty log of its word, which may account for it; this was not checked. The double tag flips also gave 4 reference-model errors (loads that missed their entry, and drain writes out of order after a flipped word address), so the shard fails. No outcome broke the error outcome table. On a trial build with the tag code merged, `campaign_ci` (60 injections) reached 100%, but shard 1 stopped at about injection 328 on the assertion `a_coalesce_into_open` (see below). The full campaign has not been run on any design |
-| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards. Only shard 1 was run on the design before the containment and tag-code merges, and shard 1 and `campaign_ci` on a trial build with the tag code |
+| Upset campaign not run in full (`make campaign`) | missed target | Only shard 1 of 16 has been run. On a trial build with the tag code it reached 99.920% and failed on its one miss: a core 0 register upset in lockstep, after which core 1 received a B response with no write accepted in the cycle of the error flag (the reference model and the core model report it). The same B was seen on the design before the tag code. In an earlier trial build with the tag code, but without the containment fix, shard 1 stopped at about injection 328 on the assertion `a_coalesce_into_open`, after a repaired double tag flip (one word-address bit and one check bit) of a validated entry; the later trial did not hit it. Before the tag code, 37 double tag flips of validated entries that tag parity misses were masked |
+| Upset campaign on the merged design | not run | The tag code is not yet on main, so this branch still injects into the 37 tag bits of the parity design. The campaign's tag sites and outcome checks for the 42-bit tag code (every single or double flip of an open entry rolls back, a single flip of a validated entry and a double flip that takes a check bit are repaired, two flipped field bits escalate) were run on the trial builds only |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
