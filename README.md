@@ -104,7 +104,8 @@ of every program run.
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 552 rollbacks in 18 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 244859 from the commit compare, restart at 244883) | yes | `make recovery` after `make top-test` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
-| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 89.3% of 300 (5 of the 16 shards, seeds 1 to 5, 60 each): 114 corrected, 44 rolled back, 115 escalated, 27 masked, 5 missed | no | `make campaign` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 99.920% of 1,250 (shard 1, seed 1, on a trial build of this design with the tag code merged): 486 corrected, 345 rolled back, 418 escalated, 0 masked, 1 missed, 438 more dead. Before the containment and tag-code changes the same shard gave 96.96% (38 masked) | no, 1,250 of 20,000 run | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
+| Run time of one campaign shard of 1,250 injections | none | 534 s wall, 398 s CPU (trial build with the tag code, at a load average of 15 to 25 on the shared 8-core machine); 16 shards on 8 free cores are therefore expected to take 15 to 20 minutes | | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.84% (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
@@ -177,16 +178,15 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
 | `device_second_store` | failing test | In split mode the parity error's rollback discard arrived while the epoch close waited for a landing store, and the journal dropped it. The claim of the second device store, squashed at the port, then stayed, the ring never counted as empty and the next device load waited forever. The journal now applies such a discard in the cycle after the close, with bound assertions for it, but neither the top-level run nor a unit case has been run on the fix |
 | `drain_device_pending` | failing test | Testbench fault: the switch from split to lockstep does not load core 0's program into core 1, so core 1 traps at the restored PC, the AXI request compare escalates with cause 12, and core 1 then receives the mirror of core 0's B. The block behaves as specified up to that point |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
-| Upset campaign figure 89.3% against 99.9% (`make campaign`) | missed target | Of the 27 masked upsets, most are double tag flips of entries already read out by the drain, single or double flips of validated SRAM words that the drain had most likely read just before the flip (the model marks an entry read out only when its beat is accepted), and split-mode commit-output flips. The 5 misses are 2 double tag flips of open entries (loads missed the entry and returned older data before the escalation) and 3 checkpoint double errors whose escalation was followed by an AWVALID on the memory port, against the specification. The design has since stopped the drain and the port's AW intake in the cycle of every error report, which covers the scrubber and restore-stream double errors (`make unit-sequencer`, checkpoint double error cases), but the campaign has not been re-run. Shards 2 to 5 fail, also on 3 error-log checks that point at the pre-merge design's repeated tag-parity reports and at one wrong check in the campaign (a tag double flip that includes the parity bit is a single Hsiao error and is correctly corrected with cause 5; the check is fixed in the source and not re-run) |
-| Upset campaign size | not run in full | `make campaign` runs 20,000 injections in 16 shards; on the loaded machine only shards 1 to 5 (300 counted injections, 92 more dead) were run, on the bench and design before the last merge of main (tag repair, halted-port squash), and the run was stopped after them, so the figure above covers those alone |
-| Split-mode commit outputs | weakness | In split mode only the store fields of a commit record are checked (pending-store check). A flip of the PC, next PC, instruction, destination register or its value goes into the checkpoint unseen, and a later rollback restores it. The campaign prints these as masked |
+| Upset campaign not run in full (`make campaign`) | missed target | Only shard 1 of 16 has been run. On a trial build with the tag code it reached 99.920% and failed on its one miss: a core 0 register upset in lockstep, after which core 1 received a B response with no write accepted in the cycle of the error flag (the reference model and the core model report it). The same B was seen on the design before the tag code. In an earlier trial build with the tag code, but without the containment fix, shard 1 stopped at about injection 328 on the assertion `a_coalesce_into_open`, after a repaired double tag flip (one word-address bit and one check bit) of a validated entry; the later trial did not hit it. Before the tag code, 37 double tag flips of validated entries that tag parity misses were masked |
+| Upset campaign on the merged design | not run | The tag code is not yet on main, so this branch still injects into the 37 tag bits of the parity design. The campaign's tag sites and outcome checks for the 42-bit tag code (every single or double flip of an open entry rolls back, a single flip of a validated entry and a double flip that takes a check bit are repaired, two flipped field bits escalate) were run on the trial builds only |
+| Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
