@@ -8,7 +8,7 @@ module srr_campaign;
   import srr_tb_pkg::*;
 
   localparam int unsigned RecoveryBudget = 48;
-  localparam int unsigned TagBits = WordAddrWidth + StrbWidth + 2;
+  localparam int unsigned TagBits = TagInfoWidth + TagCheckWidth;
   localparam int unsigned CommitBits = $bits(srr_commit_t);
   localparam int unsigned CheckpointWindow = 1000;
   localparam int unsigned CommitWindow = 64;
@@ -243,26 +243,24 @@ module srr_campaign;
         end
       end
       SITE_JOURNAL_TAG: begin
-        // Parity misses two flipped tag bits, so the entry decode reports them; with the
-        // parity bit among them the code word holds a single error
-        if (item.bits == 2 && item.mask[TagBits-1]) begin
-          if (cause != 4'(ERR_JOURNAL_SINGLE)) reason = "cause is not JOURNAL_SINGLE";
-          else if (outcome == OUTCOME_ESCALATED) reason = "a single code error escalated";
-          else if (outcome == OUTCOME_ROLLED_BACK && item.validated)
-            reason = "a validated entry rolled back";
-        end else if (item.bits == 1 &&
-                     !(cause inside {4'(ERR_TAG_PARITY), 4'(ERR_JOURNAL_SINGLE)})) begin
-          // A read already in flight decodes the flipped field as a single error
-          reason = "cause is neither TAG_PARITY nor JOURNAL_SINGLE";
-        end else if (item.bits == 2 && cause != 4'(ERR_JOURNAL_DOUBLE)) begin
-          reason = "cause is not JOURNAL_DOUBLE";
-        end else if (item.bits == 1 && outcome == OUTCOME_ESCALATED) begin
-          reason = "a single tag error escalated, where the repair decode is correctable";
-        end else if (outcome == OUTCOME_ROLLED_BACK && item.validated) begin
+        // The tag code reports every single and double flip. A read already in flight decodes
+        // the flipped fields with the entry code (causes 5 and 6). A double flip that takes a
+        // check bit leaves at most one field bit wrong, which the repair decode corrects.
+        if (!(cause inside {4'(ERR_TAG_PARITY), 4'(ERR_JOURNAL_SINGLE), 4'(ERR_JOURNAL_DOUBLE)}))
+          reason = "cause is none of TAG_PARITY, JOURNAL_SINGLE and JOURNAL_DOUBLE";
+        else if (!item.validated && outcome != OUTCOME_ROLLED_BACK)
+          reason = "a tag error of an open entry did not roll back";
+        else if (item.validated && outcome == OUTCOME_ROLLED_BACK)
           reason = "a validated entry rolled back";
-        end else if (item.bits == 2 && outcome == OUTCOME_CORRECTED) begin
-          reason = "a double tag error was corrected";
-        end
+        else if (item.validated && item.bits == 1 && outcome != OUTCOME_CORRECTED)
+          reason = "a single tag error of a validated entry was not repaired";
+        else if (outcome == OUTCOME_CORRECTED && cause == 4'(ERR_JOURNAL_DOUBLE))
+          reason = "a tag error was corrected with cause JOURNAL_DOUBLE";
+        else if (outcome == OUTCOME_ESCALATED && cause == 4'(ERR_JOURNAL_SINGLE))
+          reason = "a tag error escalated with cause JOURNAL_SINGLE";
+        else if (item.validated && $countones(item.mask[TagInfoWidth-1:0]) == 2 &&
+                 outcome != OUTCOME_ESCALATED)
+          reason = "a double tag error of a validated entry did not escalate";
       end
       SITE_CHECKPOINT: begin
         if (cause != 4'(ERR_CHECKPOINT_ECC)) reason = "cause is not CHECKPOINT_ECC";

@@ -8,7 +8,7 @@ module srr_upset_sites
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned Rows = JournalEntries / NumBanks;
-  localparam int unsigned TagBits = WordAddrWidth + StrbWidth + 2;
+  localparam int unsigned TagBits = TagInfoWidth + TagCheckWidth;
   localparam int unsigned SlotsPerWord = 2;
 
   // Journal tags and state, read whole
@@ -88,9 +88,9 @@ module srr_upset_sites
     end
   end
 
-  // Journal tag fields: word address, mask, device flag and check bit 0, from bit 0 up. The flops
-  // belong to the block's own processes, so a flip is a force released a moment later, which
-  // leaves the flipped value in the flop until its next write.
+  // Journal tag fields: word address, mask, device flag and the check bits, from bit 0 up. The
+  // flops belong to the block's own processes, so a flip is a force released a moment later,
+  // which leaves the flipped value in the flop until its next write.
   for (genvar slot = 0; slot < JournalEntries; slot++) begin : g_tag
     srr_word_addr_t word_addr;
     srr_strb_t mask;
@@ -105,7 +105,7 @@ module srr_upset_sites
         device = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q ^
               tag_mask[WordAddrWidth+StrbWidth];
         check = srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].check_field_q ^
-              TagCheckWidth'(tag_mask[WordAddrWidth+StrbWidth+1]);
+              tag_mask[TagInfoWidth+:TagCheckWidth];
         force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].word_addr_field_q = word_addr;
         force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q = mask;
         force srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q = device;

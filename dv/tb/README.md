@@ -142,9 +142,9 @@ lets the instruction of the current cycle finish and raises `halted` after it. A
 The `campaign` test runs program rounds (sort, crc, matmul and list in turn, lockstep and split
 mode alternately, random memory timing, interval 256) and injects single- and double-bit upsets
 into live state, one every half to one and a half intervals: the SRAM word (data and check bits)
-of an occupied entry, the tag flops (word address, mask, device flag, parity) of an occupied
-entry, the checkpoint slot of a word or its log slot while the word is dirty (file 0 only in
-lockstep), a register or the PC of a running core, or its next commit record. The site class is
+of an occupied entry, the tag flops (word address, mask, device flag and the 7 check bits) of
+an occupied entry, the checkpoint slot of a word or its log slot while the word is dirty (file 0
+only in lockstep), a register or the PC of a running core, or its next commit record. The site class is
 drawn with a weight equal to its live bits at that moment. A dead upset (see below) is replaced
 at once, without the gap. The first `+single_runs=K` rounds carry one injection each, and the
 test stops at `+injections=N`.
