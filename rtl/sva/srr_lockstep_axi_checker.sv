@@ -23,9 +23,42 @@ module srr_lockstep_axi_checker
     input logic                             own_port
 );
 
-  logic lockstep;
+  logic        lockstep;
+  int unsigned writes_owed[NumCores];
+  int unsigned reads_owed [NumCores];
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
+
+  // Count the responses each core is owed at the block's core side, across every mode change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int core = 0; core < NumCores; core++) begin
+        writes_owed[core] <= 0;
+        reads_owed[core]  <= 0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        writes_owed[core] <= writes_owed[core] +
+            32'(core_axi_req_i[core].aw_valid && core_axi_rsp_o[core].aw_ready) -
+            32'(core_axi_rsp_o[core].b_valid && core_axi_req_i[core].b_ready);
+        reads_owed[core] <= reads_owed[core] +
+            32'(core_axi_req_i[core].ar_valid && core_axi_rsp_o[core].ar_ready) -
+            32'(core_axi_rsp_o[core].r_valid && core_axi_req_i[core].r_ready &&
+                core_axi_rsp_o[core].r.last);
+      end
+    end
+  end
+
+  // A B or R goes only to a core that has a write or read of its own outstanding
+  for (genvar core = 0; core < NumCores; core++) begin : g_owed
+    assert_write_response_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_axi_rsp_o[core].b_valid |-> writes_owed[core] != 0);
+
+    assert_read_data_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_axi_rsp_o[core].r_valid |-> reads_owed[core] != 0);
+  end
 
   // Every AXI ready toward the cores is low in reset
   for (genvar core = 0; core < NumCores; core++) begin : g_reset
