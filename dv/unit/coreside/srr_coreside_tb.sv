@@ -638,6 +638,37 @@ module srr_coreside_tb;
     restart(context_index, seed);
   endtask
 
+  // Roll lockstep back as the sequencer does: each port leaves the squash after its own core's
+  // restart, so port 1 answers core 1 for two cycles after port 0 has resumed
+  task automatic staggered_rollback(logic [31:0] seed);
+    int unsigned waited;
+    set_squash(0, 1'b1);
+    step(2);
+    set_run(0, 1'b0);
+    waited = 0;
+    while (waited < 24 || !context_idle(
+        0
+    )) begin
+      step(1);
+      waited++;
+      if (waited > 400) begin
+        $display("tb: ERROR lockstep still owed responses after a squash");
+        errors++;
+        break;
+      end
+    end
+    leader_seed    <= seed;
+    leader_restart <= 1'b1;
+    leader_run     <= 1'b1;
+    step(1);
+    leader_restart        <= 1'b0;
+    seq_port_squash[0]    <= 1'b0;
+    seq_forward_squash[0] <= 1'b0;
+    seq_commit_squash[0]  <= 1'b0;
+    step(StaggerCycles);
+    seq_port_squash[1] <= 1'b0;
+  endtask
+
   int unsigned detections_before;
 
   // Squash, abort after two cycles, the 24-cycle wait and the restart
@@ -825,6 +856,14 @@ module srr_coreside_tb;
     start_mode(MODE_LOCKSTEP, seed * 13 + 5);
     traffic(8000, 8, seed * 17);
     report_progress("lockstep traffic");
+
+    // Restart the cores two cycles apart with each port squashed until its own restart
+    for (int unsigned round = 0; round < 40; round++) begin
+      step(40 + 7 * round);
+      staggered_rollback(seed * 41 + round);
+    end
+    step(200);
+    report_progress("lockstep staggered restarts");
 
     // Roll back just after core 1 starts a write burst. Its last beats are taken and answered
     // before the earliest restart, so the rollback keeps its shortest length.
