@@ -213,7 +213,13 @@ module srr_lockstep_axi
           last: (read_beat_q == read_owed_head.len)
       };
     end else if (filled_delay_q[StaggerCycles-1]) begin
+      // Withhold a B or R that does not answer core 1's oldest owed request. Only a core 1 that
+      // has left core 0's path meets one, between the request compare and the squash.
       follower_rsp = mirrored_rsp;
+      follower_rsp.b_valid = mirrored_rsp.b_valid && !write_owed_empty &&
+          (mirrored_rsp.b.id == write_owed_head);
+      follower_rsp.r_valid = mirrored_rsp.r_valid && !read_owed_empty &&
+          (mirrored_rsp.r.id == read_owed_head.id);
     end else begin
       // Show nothing left over from split mode or reset while the stagger line fills
       follower_rsp = '0;

@@ -73,13 +73,32 @@ module srr_lockstep_axi_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_enable_o == (lockstep ? NumCores'(1) : '1));
 
-  // Mirror delay exact
+  function automatic srr_axi_rsp_t without_responses(srr_axi_rsp_t rsp);
+    srr_axi_rsp_t result;
+    result = rsp;
+    result.b_valid = 1'b0;
+    result.r_valid = 1'b0;
+    return result;
+  endfunction
+
+  // Mirror delay exact, a B or R passed only if core 1 is owed it
   assert_mirror_delay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
-      core_axi_rsp_o[1] == $past(
-      port_axi_rsp_i[0], StaggerCycles
+      without_responses(
+      core_axi_rsp_o[1]
+  ) == without_responses(
+      $past(port_axi_rsp_i[0], StaggerCycles)
   ));
+
+  assert_mirror_responses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
+      (!core_axi_rsp_o[1].b_valid || $past(
+      port_axi_rsp_i[0].b_valid, StaggerCycles
+  )) && (!core_axi_rsp_o[1].r_valid || $past(
+      port_axi_rsp_i[0].r_valid, StaggerCycles
+  )));
 
   // Core 1 sees nothing of port 1 in lockstep unless squashed
   assert_follower_port_idle :

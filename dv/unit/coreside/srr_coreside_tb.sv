@@ -21,6 +21,7 @@ module srr_coreside_tb;
   srr_axi_req_t      [     NumCores-1:0]       master_req;
   srr_axi_req_t      [     NumCores-1:0]       core_axi_req;
   srr_axi_rsp_t      [     NumCores-1:0]       core_axi_rsp;
+  srr_axi_rsp_t      [     NumCores-1:0]       master_rsp;
   srr_commit_t       [     NumCores-1:0]       master_commit;
   srr_commit_t       [     NumCores-1:0]       core_commit;
   logic              [     NumCores-1:0]       core_parity_error;
@@ -74,6 +75,8 @@ module srr_coreside_tb;
   logic                                        inject_commit_value;
   logic                                        inject_store_data;
   logic                                        inject_fake_store;
+  logic                                        inject_skip_write;
+  logic                                        skip_write;
   logic              [     NumCores-1:0]       inject_system;
 
   // Expected errors
@@ -148,7 +151,7 @@ module srr_coreside_tb;
         .seed_i            (master_seed[core]),
         .squash_i          (seq_port_squash[core]),
         .axi_req_o         (master_req[core]),
-        .axi_rsp_i         (core_axi_rsp[core]),
+        .axi_rsp_i         (master_rsp[core]),
         .commit_o          (master_commit[core]),
         .idle_o            (master_idle[core]),
         .errors_o          (master_errors[core]),
@@ -158,10 +161,34 @@ module srr_coreside_tb;
     );
   end
 
+  // Hide one single-beat write of core 1 from the block while core 1 is owed nothing, so that
+  // core 1 leaves core 0's path and core 0's B for that write meets a core 1 with no write
+  assign skip_write = inject_skip_write && lockstep && master_req[1].aw_valid &&
+      master_req[1].aw.len == '0 && !seq_port_squash[1] && u_lockstep_axi.mirrored_rsp.aw_ready &&
+      u_lockstep_axi.write_owed_empty;
+
+  int unsigned skipped_writes;
+  initial skipped_writes = 0;
+  always @(posedge clk) begin
+    if (skip_write) skipped_writes <= skipped_writes + 1;
+  end
+
+  always_comb begin
+    master_rsp = core_axi_rsp;
+    if (skip_write) begin
+      master_rsp[1].aw_ready = 1'b0;
+      master_rsp[1].w_ready  = 1'b0;
+    end
+  end
+
   // Apply injected faults between the core models and the block
   always_comb begin
     core_axi_req = master_req;
-    core_commit  = master_commit;
+    if (skip_write) begin
+      core_axi_req[1].aw_valid = 1'b0;
+      core_axi_req[1].w_valid  = 1'b0;
+    end
+    core_commit = master_commit;
     if (inject_read_address && master_req[1].ar_valid) begin
       core_axi_req[1].ar.addr[4] = ~master_req[1].ar.addr[4];
     end
@@ -534,7 +561,7 @@ module srr_coreside_tb;
           parity_checked <= parity_checked + 1;
         end
         if (commit_seq_error[context_index].valid &&
-            commit_seq_error[context_index].cause == ERR_COMMIT_MISMATCH) begin
+            commit_seq_error[context_index].cause == ERR_COMMIT_MISMATCH && !diverged) begin
           if (cycle != mismatch_due) begin
             $display("tb: ERROR commit mismatch flagged at cycle %0d, expected %0d", cycle,
                      mismatch_due);
@@ -554,7 +581,9 @@ module srr_coreside_tb;
           store_checked <= store_checked + 1;
         end
         if (commit_seq_error[context_index].valid) begin
-          if (expect_error && commit_seq_error[context_index].cause == expected_cause) begin
+          if (expect_error && (commit_seq_error[context_index].cause == expected_cause ||
+                               (diverged && commit_seq_error[context_index].cause ==
+                                ERR_COMMIT_MISMATCH))) begin
             detections <= detections + 1;
           end else begin
             $display("tb: ERROR unexpected commit error %s on context %0d at cycle %0d",
@@ -670,6 +699,9 @@ module srr_coreside_tb;
   endtask
 
   int unsigned detections_before;
+  int unsigned skipped_before;
+  logic        diverged;
+  initial diverged = 1'b0;
 
   // Squash, abort after two cycles, the 24-cycle wait and the restart
   localparam int unsigned ShortestRollback = 27;
@@ -771,6 +803,7 @@ module srr_coreside_tb;
     inject_commit_value = 1'b0;
     inject_store_data   = 1'b0;
     inject_fake_store   = 1'b0;
+    inject_skip_write   = 1'b0;
     inject_system       = '0;
     expect_error        = 1'b0;
     expected_cause      = ERR_NONE;
@@ -896,6 +929,28 @@ module srr_coreside_tb;
     check_detection("lockstep read address mismatch");
     end_detection();
     rollback(0, seed + 200);
+    step(200);
+
+    // A write core 1 leaves out is flagged, and core 0's B for it never reaches core 1
+    expect_detection(ERR_AXI_MISMATCH);
+    skipped_before = skipped_writes;
+    inject_skip_write <= 1'b1;
+    waited = 0;
+    do begin
+      step(1);
+      waited++;
+    end while (skipped_writes == skipped_before && waited < 4000);
+    inject_skip_write <= 1'b0;
+    if (waited >= 4000) begin
+      $display("tb: ERROR core 1 presented no write to leave out");
+      errors++;
+    end
+    diverged <= 1'b1;
+    step(1);
+    rollback(0, seed + 204);
+    check_detection("lockstep write left out by core 1");
+    end_detection();
+    diverged <= 1'b0;
     step(200);
 
     expect_detection(ERR_COMMIT_MISMATCH);
