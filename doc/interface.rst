@@ -216,6 +216,12 @@ stay two cycles apart. Core 1's requests are not served. They are compared with 
 requests of two cycles earlier: every valid, the payload of each channel whose valid is set, and
 BREADY and RREADY. A difference is an AXI mismatch error.
 
+The block counts the writes and reads that core 1 has been granted and not yet answered. A
+mirrored B or R is passed to core 1 only if its ID is that of core 1's oldest such write or read,
+and is withheld otherwise. This happens only when core 1 has left core 0's path (an upset in
+core 1 that skips a store, for example), in the cycles between the request compare and the
+squash of the recovery, so core 1 never receives a response to a request it did not make.
+
 The mirror does not hold while the context recovers or does not run. From the cycle an error is
 registered until the restart of each core, and while the context is halted, drained or
 escalated, each port answers its own core (see `Recovery`_).
