@@ -182,8 +182,8 @@ Findings
        ``vp_error`` passes: a parity error flagged in the cycle of a VP seen in a reference run
        of the same seed takes no VP and one discard, and the cores restart at the previous VP's
        PC. ``restore_restart`` passes at the last beat (15 cycles after beat 0) since the
-       beats start again there and the checkpoint withholds the registered restart; its cases
-       on core 0 and in split mode stop at the bench watchdog. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
+       beats start again there and the checkpoint withholds the registered restart, and so do
+       its cases on core 0 and in split mode. Worst figure measured by the directed runs: 24 cycles in lockstep, 22 in split
        mode, from the latest flag to the last restart.
    * - R12
      - Counting all features of the plan gives about 16,500 flops, and sg13g2 has no enable
@@ -432,9 +432,14 @@ Findings
        one flop and about 16 gates less per entry. A double flip in a validated entry now escalates
        through the repair, also when the drain has already read the entry out. Findings R24 and R25
        come from the review of this change.
-     - No test yet. ``make campaign`` injects into the tag flops and has not been run on the
-       change. The interface specification and the journal layout of the architecture description
-       still describe the parity bit.
+     - ``make unit-journal``: every pair of the 42 tag bits in an open entry (rollback report),
+       every single bit and every pair with a check bit in a validated entry (repaired, check bits
+       compared with an encoding from the code's columns), and every pair of field bits in a
+       validated entry (uncorrectable repair decode, escalation). ``campaign_ci`` passes with no
+       tag upset masked or missed. The full ``make campaign`` has not been run on the change.
+       ``make synth``: 133,054 cells and 22,273 flops in all, of which the tag array takes 34,270
+       cells and 5,888 flops. Worst setup slack +0.981 ns, on the path from the repair decode
+       through the tag encoder into the check bits.
    * - R24
      - The ``newer_open`` and ``newer_validated`` flops of an entry mark a newer entry of the same
        word, and forwarding skips an entry whose ``newer_validated`` is set (modelling rules in the
@@ -547,10 +552,11 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
      - Pass. Every side effect of the peripheral happens once, and the device writes stay in
        order with the memory writes around them.
    * - ``restore_restart``
-     - The lockstep cases on core 1 at 2, 9, 15 (last beat) and 16 cycles after beat 0 pass,
-       with 22, 22, 22 and 24 cycles from the latest flag to the last restart. The bench
-       watchdog (2,000,000 cycles) then expires in the fifth case, so the cases on core 0 and in
-       split mode have not run to completion. Listed as a known failure.
+     - Pass. Every case now runs ``matmul`` (``list`` on core 1 in split mode) instead of
+       ``sort``, so the seven cases take about 810,000 cycles. The lockstep cases on core 1 at
+       2, 9, 15 (last beat) and 16 cycles after beat 0 take 22, 22, 22 and 24 cycles from the
+       latest flag to the last restart, core 0 at 15 cycles takes 22, and the split cases at 2
+       and 15 cycles take 20.
    * - ``device_second_store``
      - Hangs until the bench watchdog. Listed as a known failure, not yet analysed.
    * - ``drain_device_pending``
@@ -562,8 +568,38 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        the model gave a burst of ring 1 to ring 0 when both rings held the same words. The model
        now prefers a ring whose validated entries cover the whole burst.
    * - ``split_rollback_drain``
-     - Fails its check that the other ring drains a write during each recovery in 2 of 5
-       recoveries per direction. Every recovery restarted within 48 cycles and the other
-       context was not disturbed. Listed as a known failure; the check may be wrong.
+     - Pass. The check of a drained write now applies only when the reference model holds
+       validated entries of the other ring at the flag, and counts AW handshakes in that ring's
+       program window. In both directions 3 of 5 recoveries had 17 to 51 such entries and
+       drained 4 or 5 writes; the 2 that failed before had none.
+   * - ``containment_ecc``
+     - Pass. Two data bits of a validated entry 12 or more entries behind the drain head are
+       flipped with 6 to 8 writes outstanding, in lockstep and split mode, once with random
+       backpressure and once with AWREADY held low across the flag. Each escalates with cause 6,
+       validated and uncorrectable, and the entry's address. No AW is presented after the
+       escalation flag (the cycle before the reset request), every AW has its last W beat and its
+       B, and both cores stay halted. Before the memory port's hold of queued AWs was merged, the
+       split variant with AWREADY low sent a queued AW back to back after the flag and the W beats
+       of a write with no AW.
+   * - ``tag_repair_top``
+     - Pass. One word-address bit of the tag of an entry that the block holds validated is
+       flipped three times per run, in lockstep and split mode, once while loads of the word
+       run and once 2 cycles before the B response of the entry's write, after which the entry
+       is freed and reallocated. Each upset is counted in CNT_CORRECTED and logged with cause 7,
+       validated, and the entry's address, with no rollback, and memory ends equal to the golden
+       state. An earlier version of the test flipped entries that the reference model held
+       validated while the block had not yet validated them; those rolled back with cause 7 as
+       open data (see the README on errors in the close window).
+   * - ``system_abort_escalate``
+     - Pass. A parity error is raised 1 to 4 records ahead of a CSR write while the drain is
+       busy. Where the CSR record is presented before its core halts, the rollback escalates
+       with cause 12 and no AW is presented after the escalation flag, the cycle after that
+       record (7 of 8 cases). In split mode with the parity 3 records ahead, the core halts
+       before the CSR write and the rollback completes.
+   * - ``close_window_error``
+     - Pass. Single and double ECC upsets in the newest landed entry of the closing epoch, 1 and
+       2 cycles after the VP, are corrected (CNT_CORRECTED, cause 5 validated, no rollback,
+       golden memory) or escalate (cause 6 validated, no AW after the flag). In split mode the
+       upset 1 cycle after the VP hits an entry that the block has not yet validated.
 
 ``make pnr`` has not been run for this table.

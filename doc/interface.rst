@@ -512,7 +512,9 @@ context:
 A context therefore has at most one open entry per word address, and an epoch drains as its
 entries in allocation order, each carrying the newest bytes of its word in that epoch. Stores that
 coalesce within one epoch reach memory as one write. Each entry is protected by a (75,67) Hsiao
-SEC-DED code over word address, mask, device flag and data, and each tag has a parity bit.
+SEC-DED code over word address, mask, device flag and data. The tag flops of each entry carry
+their own 7 check bits of a (42,35) Hsiao code over word address, mask and device flag, so that
+every flip of one or two of the 42 tag bits is detected (`Tag errors`_).
 
 When the ring holds WATERMARK entries or more and the open epoch is not empty, the watermark
 trigger asks for an early VP. The VP is taken even while the core waits at AWREADY on a full
@@ -762,7 +764,7 @@ Every error is classed by whether it hit open (unvalidated) or validated data or
    * - Journal ECC, double bit (6)
      - Rollback
      - Escalation
-   * - Tag parity (7)
+   * - Tag check (7)
      - Rollback
      - Tag repair, or escalation if the repair decode is uncorrectable
    * - Checkpoint ECC (8)
@@ -789,6 +791,40 @@ high in cycle t is flagged together with the commit record that the core present
 that is, in the cycle in which that record reaches the aligned stream (t+1, or t+3 for core 0 in
 lockstep). No VP of the context can be taken in that cycle, so the record of cycle t always
 belongs to the epoch that the error discards.
+
+Tag errors
+~~~~~~~~~~
+
+The tag of every written entry is checked in every cycle: its word address, mask and device flag
+are encoded again and compared with its 7 check bits. Any difference is a tag error (cause 7).
+The columns of the 35 info bits are the constant table ``HsiaoTagColumns`` of ``srr_hsiao_pkg``,
+with the device flag at info bit 0, the mask at bits 4:1 and the word address at bits 34:5, and
+check bit k has the column with only bit k set. One or two flipped bits anywhere in the 42 tag
+bits therefore always give a tag error.
+
+A tag error in an open entry is reported in each cycle until the rollback discards the entry. A
+tag error in a validated entry starts the tag repair, which decodes the entry with the (75,67)
+journal code, taking the word address, mask and device flag from the tag flops and the data and
+check bits from the SRAM word. The tag's own check bits are not part of that code word.
+
+.. list-table:: Tag repair outcome in a validated entry
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Flipped tag bits
+     - Outcome
+   * - Check bits only (one or two)
+     - Clean decode. The fields are written back with new check bits, and cause 7 is logged as
+       corrected with the entry's address.
+   * - One field bit, with or without one check bit
+     - Corrected decode. The corrected fields are written back with new check bits, and cause 7
+       is logged as corrected with the corrected address.
+   * - Two field bits
+     - Uncorrectable decode. The tag is left as it is, and cause 7 escalates with the address
+       held in the tag flops.
+
+A flipped bit of the entry's SRAM word adds to the flipped field bits, so one flipped field bit
+together with one flipped SRAM bit also escalates.
 
 Retry limit
 ~~~~~~~~~~~
@@ -888,13 +924,14 @@ Checker self-test
 -----------------
 
 Before the first START, with the cores halted and the journal empty, you can put the checkers in
-self-test (CTRL.SELFTEST). The Hsiao decoders of each code and the lockstep comparator then take
-their inputs from the self-test registers instead of the live paths. A pattern is encoded, up to
-two bit positions are flipped, and the result is broadcast to every decoder instance of that code.
-The comparator gets a pattern and the same pattern with one chosen bit flipped. Each checker's
-verdict (error class, syndrome, corrected data match, mismatch flag) is captured in its result
-register and does not trigger recovery. The decoder instances are the ones that serve the live
-paths, so the self-test exercises the logic that runs. The registers are described in
+self-test (CTRL.SELFTEST). The Hsiao decoders of each code, the lockstep commit comparator and
+the AXI request compare then take their inputs from the self-test registers instead of the live
+paths. A pattern is encoded, up to two bit positions are flipped, and the result is broadcast to
+every decoder instance of that code. Each comparator gets a pattern and the same pattern with one
+chosen bit flipped. Each checker's verdict (error class, syndrome, corrected data match, mismatch
+flag) is captured in its result register and does not trigger recovery. The decoder and
+comparator instances are the ones that serve the live paths, so the self-test exercises the logic
+that runs. The registers are described in
 `Self-test registers`_.
 
 Requests that meet
@@ -958,7 +995,7 @@ Requests that meet
    * - A drain, a load lookup and an insert on one SRAM bank in one cycle
      - The bank serves one access per cycle. The order of service is free, but the drain is
        never starved while the journal is full, and no result changes.
-   * - A tag parity error in a validated entry while loads, stores and the drain use its ring
+   * - A tag check error in a validated entry while loads, stores and the drain use its ring
      - The ring's requests wait until the tag has been repaired, and so does the freeing of any
        of its entries by a B response, so BREADY of the memory port may stay low for a few
        cycles. No result changes. An entry freed in the cycle of the upset is not repaired.
@@ -1038,9 +1075,12 @@ Offset Name                 Access Reset        Description
 0x114  ST_C_FLIP            RW     0x0000_0000  Checkpoint-code flip positions and enables
 0x118  ST_CMP_PATTERN       RW     0x0000_0000  Comparator self-test pattern
 0x11C  ST_CMP_FLIP          RW     0x0000_0000  Comparator flip position and enable
+0x120  ST_REQ_PATTERN       RW     0x0000_0000  Request compare self-test pattern
+0x124  ST_REQ_FLIP          RW     0x0000_0000  Request compare flip position and enable
 0x140  ST_J_RESULT0..7      RO     0x0000_0000  Journal-code decoder results, 8 slots, stride 4
 0x160  ST_C_RESULT0..7      RO     0x0000_0000  Checkpoint-code decoder results, 8 slots, stride 4
 0x180  ST_CMP_RESULT        RO     0x0000_0000  Comparator result
+0x184  ST_REQ_RESULT        RO     0x0000_0000  Request compare result
 0x200  CNT_COMMIT0          CNT    0x0000_0000  Aligned commits of context 0
 0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
 0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
@@ -1055,7 +1095,7 @@ Offset Name                 Access Reset        Description
 0x250  CNT_RB_STORE         CNT    0x0000_0000  Rollbacks, pending-store check (cause 4)
 0x254  CNT_RB_JSINGLE       CNT    0x0000_0000  Rollbacks, single ECC error in open entry (cause 5)
 0x258  CNT_RB_JDOUBLE       CNT    0x0000_0000  Rollbacks, double ECC error in open entry (cause 6)
-0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag parity in open entry (cause 7)
+0x25C  CNT_RB_TAG           CNT    0x0000_0000  Rollbacks, tag check in open entry (cause 7)
 0x260  CNT_RB_CHECKPOINT    CNT    0x0000_0000  Rollbacks, checkpoint log ECC (cause 8)
 0x274  CNT_RB_REPLAY        CNT    0x0000_0000  Rollbacks, device replay mismatch (cause 13)
 0x280  CNT_CORRECTED        CNT    0x0000_0000  Cycles with a corrected error in validated data
@@ -1093,8 +1133,9 @@ Bits  Field       Reset  Description
 ===== =========== ====== =====================================================================
 
 A write that sets SELFTEST after the first START gets PSLVERR. While SELFTEST is 1 the Hsiao
-decoders and the lockstep comparator take their inputs from the self-test registers, their
-verdicts are captured in the result registers, and no error from them reaches recovery.
+decoders, the lockstep commit comparator and the AXI request compare take their inputs from the
+self-test registers, their verdicts are captured in the result registers, and no error from them
+reaches recovery.
 
 **COMMAND (0x008)**
 
@@ -1229,7 +1270,7 @@ Code  Name                   Source
 4     STORE_CHECK            Pending-store check
 5     JOURNAL_SINGLE         Journal ECC, single bit
 6     JOURNAL_DOUBLE         Journal ECC, double bit
-7     TAG_PARITY             Journal tag parity
+7     TAG_PARITY             Journal tag check bits
 8     CHECKPOINT_ECC         Checkpoint ECC
 9     JOURNAL_STATE          Journal written and validated bits against the pointers
 10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write
@@ -1262,9 +1303,10 @@ Self-test registers
 
 Self-test runs while CTRL.SELFTEST is 1, before the first START, with the cores halted and the
 journal empty. The block encodes the pattern of each code, flips the enabled bit positions of
-the code word, and feeds the result to every decoder instance of that code. The lockstep
-comparator gets the comparator pattern on one side and the same pattern with the chosen bit
-flipped on the other. Every decoder and the comparator report into their own result register.
+the code word, and feeds the result to every decoder instance of that code. The lockstep commit
+comparator and the AXI request compare each get their own pattern on one side and the same
+pattern with the chosen bit flipped on the other. Every decoder and comparator reports into its
+own result register.
 Results are captured in every cycle while CTRL.SELFTEST is 1 and hold while it is 0. Read them
 no earlier than 4 cycles after the access phase of the last write to CTRL or a self-test
 register.
@@ -1273,7 +1315,13 @@ Code word bit numbering, as used by the flip positions: the journal code word is
 ``srr_journal_code_t``, bits 7:0 check and bits 74:8 the 67 info bits (``srr_journal_info_t``:
 word address, mask, device flag, data, from the top). The checkpoint code word has bits 6:0 check
 and bits 38:7 data. The comparator record is the packed ``srr_commit_t`` (204 bits, bit 0 is the
-trap flag), and its bit i is comparator pattern bit i mod 32.
+trap flag), and its bit i is comparator pattern bit i mod 32. The request record has 158 bits.
+Bits 155:0 are a request as the packed ``srr_axi_req_t`` (RREADY at bit 0, the AR channel at
+57:1, ARVALID at 58, BREADY at 59, the W channel at 96:60, WVALID at 97, the AW channel at
+154:98, AWVALID at 155). Bit 156 is the R valid and bit 157 the B valid presented to core 1. Bit
+i of the record is request pattern bit i mod 32. Core 0's side of the request compare gets bits
+155:0 of the record, and core 1's side gets the record with the chosen bit flipped, response
+valids included.
 
 ============ ===== ====== =================================================================
 Register     Bits  Field  Description
@@ -1288,6 +1336,8 @@ ST_C_FLIP    13:8  POS1   Second flipped bit (0 to 38)
 ST_C_FLIP    15    EN1    Flip POS1
 ST_CMP_FLIP  7:0   POS    Flipped record bit (0 to 203)
 ST_CMP_FLIP  8     EN     Flip POS
+ST_REQ_FLIP  7:0   POS    Flipped request record bit (0 to 157)
+ST_REQ_FLIP  8     EN     Flip POS
 ============ ===== ====== =================================================================
 
 A write of a position outside the code word or record gets PSLVERR. Positions equal to each
@@ -1304,7 +1354,8 @@ Bits   Field        Description
 15:8   SYNDROME     Syndrome (bits 14:8 for the checkpoint code)
 ====== ============ =========================================================================
 
-ST_CMP_RESULT bit 0 (MISMATCH) is 1 when the comparator reported a difference.
+ST_CMP_RESULT bit 0 (MISMATCH) is 1 when the comparator reported a difference, and ST_REQ_RESULT
+bit 0 (MISMATCH) is 1 when the request compare did.
 
 Result slots and the decoder instances that feed them:
 
@@ -1333,6 +1384,11 @@ The comparator compares the records as it does in lockstep: a difference in the 
 (record bit 203, pattern bit 11) is a mismatch, and with both valid flags at 1 so is a difference
 in any other bit. With both at 0 the payload is not compared, so a flip of another bit reports
 no mismatch.
+
+The request compare also applies its lockstep rule. A flip of AWVALID, WVALID or ARVALID is a
+mismatch. A flip in the AW, W or AR channel is a mismatch when that channel's valid is 1 on core
+1's side. A flip of BREADY or RREADY is a mismatch when the B or R valid is 1. A flip of the B or
+R valid alone reports no mismatch, and neither does a pattern with no flip.
 
 The self-test verdicts never reach the sequencer. They are not logged or counted and raise no
 interrupt.
