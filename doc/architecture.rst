@@ -160,6 +160,12 @@ squashes both ports for as long as the context state (``seq_apb_ctx_state``) sho
 states. A request presented in the first cycle after reset is therefore taken one edge later and
 answered with no side effect by the port of its own core.
 
+The queues of core 1's owed responses also run while the mirror holds. A mirrored B or R reaches
+core 1 only if its ID is that of core 1's oldest owed write or read. A core 1 that leaves core 0's
+path, for example after an upset of its PC, can skip a store that core 0 made, and core 0's B
+for that store would otherwise reach core 1 in the cycles between the request compare and the
+squash.
+
 Journal layout
 --------------
 
