@@ -180,7 +180,7 @@ as KNOWN without failing.
 | `campaign_ci` | failing test | Two flipped tag bits of an open journal entry pass tag parity, so loads of that word miss the entry and return older memory data until the drain's decode escalates (injection 13 of seed 3) |
 | `device_second_store` | failing test | The run hangs until the bench watchdog: two device stores to one word in one epoch, with a rollback while the second is held at the port, never complete. Not yet analysed |
 | `drain_device_pending` | failing test | The testbench switches split to lockstep through the drain without loading core 0's program into core 1's model, so core 1 traps on its first instruction after the resume. The block flags the commit mismatch and escalates (trap window), then the run hangs until the watchdog. Bench fault |
-| Withheld mirrored responses in lockstep | not run at top level | The mirror passes a B or R to core 1 only if it answers core 1's oldest owed request (`make unit-coreside`, case of a write that core 1 leaves out). The top-level runs have not yet been made on this design. Before the change, `sort_lockstep`, `crc_lockstep`, `matmul_lockstep`, `list_lockstep`, `programs_lockstep` and `random` passed with the new checker of owed responses, and `drain_device_pending` failed on it |
+| Withheld mirrored responses in lockstep | partly run at top level | The mirror passes a B or R to core 1 only if it answers core 1's oldest owed request (`make unit-coreside`, case of a write that core 1 leaves out). On this design `sort_lockstep`, `crc_lockstep`, `matmul_lockstep`, `list_lockstep`, `lockstep_load_address` and `random` pass, and `drain_device_pending` no longer gives core 1 a B but still escalates (bench fault). `programs_lockstep`, `restore_restart` and the campaign have not been run on it |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
 | Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
