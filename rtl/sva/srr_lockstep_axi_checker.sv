@@ -24,9 +24,42 @@ module srr_lockstep_axi_checker
     input logic                             own_port
 );
 
-  logic lockstep;
+  logic        lockstep;
+  int unsigned writes_owed[NumCores];
+  int unsigned reads_owed [NumCores];
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
+
+  // Count the responses each core is owed at the block's core side, across every mode change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int core = 0; core < NumCores; core++) begin
+        writes_owed[core] <= 0;
+        reads_owed[core]  <= 0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        writes_owed[core] <= writes_owed[core] +
+            32'(core_axi_req_i[core].aw_valid && core_axi_rsp_o[core].aw_ready) -
+            32'(core_axi_rsp_o[core].b_valid && core_axi_req_i[core].b_ready);
+        reads_owed[core] <= reads_owed[core] +
+            32'(core_axi_req_i[core].ar_valid && core_axi_rsp_o[core].ar_ready) -
+            32'(core_axi_rsp_o[core].r_valid && core_axi_req_i[core].r_ready &&
+                core_axi_rsp_o[core].r.last);
+      end
+    end
+  end
+
+  // A B or R goes only to a core that has a write or read of its own outstanding
+  for (genvar core = 0; core < NumCores; core++) begin : g_owed
+    assert_write_response_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_axi_rsp_o[core].b_valid |-> writes_owed[core] != 0);
+
+    assert_read_data_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_axi_rsp_o[core].r_valid |-> reads_owed[core] != 0);
+  end
 
   // Every AXI ready toward the cores is low in reset
   for (genvar core = 0; core < NumCores; core++) begin : g_reset
@@ -41,13 +74,32 @@ module srr_lockstep_axi_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_enable_o == (lockstep ? NumCores'(1) : '1));
 
-  // Mirror delay exact
+  function automatic srr_axi_rsp_t without_responses(srr_axi_rsp_t rsp);
+    srr_axi_rsp_t result;
+    result = rsp;
+    result.b_valid = 1'b0;
+    result.r_valid = 1'b0;
+    return result;
+  endfunction
+
+  // Mirror delay exact, a B or R passed only if core 1 is owed it
   assert_mirror_delay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
-      core_axi_rsp_o[1] == $past(
-      port_axi_rsp_i[0], StaggerCycles
+      without_responses(
+      core_axi_rsp_o[1]
+  ) == without_responses(
+      $past(port_axi_rsp_i[0], StaggerCycles)
   ));
+
+  assert_mirror_responses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
+      (!core_axi_rsp_o[1].b_valid || $past(
+      port_axi_rsp_i[0].b_valid, StaggerCycles
+  )) && (!core_axi_rsp_o[1].r_valid || $past(
+      port_axi_rsp_i[0].r_valid, StaggerCycles
+  )));
 
   // Core 1 sees nothing of port 1 in lockstep unless squashed
   assert_follower_port_idle :
