@@ -178,8 +178,6 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| `device_second_store` | failing test | In split mode the parity error's rollback discard arrived while the epoch close waited for a landing store, and the journal dropped it. The claim of the second device store, squashed at the port, then stayed, the ring never counted as empty and the next device load waited forever. The journal now applies such a discard in the cycle after the close, with bound assertions for it, but neither the top-level run nor a unit case has been run on the fix |
-| `drain_device_pending` | failing test | Testbench fault: the switch from split to lockstep does not load core 0's program into core 1, so core 1 traps at the restored PC, the AXI request compare escalates with cause 12, and core 1 then receives the mirror of core 0's B. The block behaves as specified up to that point |
 | Withheld mirrored responses in lockstep | partly run at top level | The mirror passes a B or R to core 1 only if it answers core 1's oldest owed request (`make unit-coreside`, case of a write that core 1 leaves out). On this design `sort_lockstep`, `crc_lockstep`, `matmul_lockstep`, `list_lockstep`, `lockstep_load_address` and `random` pass, and `drain_device_pending` no longer gives core 1 a B but still escalates (bench fault). `programs_lockstep`, `restore_restart` and the campaign have not been run on it |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
