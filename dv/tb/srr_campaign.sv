@@ -258,8 +258,9 @@ module srr_campaign;
           reason = "a tag error was corrected with cause JOURNAL_DOUBLE";
         else if (outcome == OUTCOME_ESCALATED && cause == 4'(ERR_JOURNAL_SINGLE))
           reason = "a tag error escalated with cause JOURNAL_SINGLE";
-        else if (item.validated && $countones(item.mask[TagInfoWidth-1:0]) == 2 &&
-                 outcome != OUTCOME_ESCALATED)
+        else if (item.validated && $countones(
+                item.mask[TagInfoWidth-1:0]
+            ) == 2 && outcome != OUTCOME_ESCALATED)
           reason = "a double tag error of a validated entry did not escalate";
       end
       SITE_CHECKPOINT: begin
@@ -480,9 +481,9 @@ module srr_campaign;
       case (item.site)
         SITE_JOURNAL_WORD: begin
           // A word written again or freed before any read of its row was never seen
-          if (srr_tb_top.u_sites.journal_word_rewritten() ||
-              (!srr_tb_top.u_sites.entry_occupied(item.slot) &&
-               !srr_tb_top.u_sites.journal_word_read())) begin
+          if (srr_tb_top.u_sites.journal_word_rewritten() || (!srr_tb_top.u_sites.entry_occupied(
+                  item.slot
+              ) && !srr_tb_top.u_sites.journal_word_read())) begin
             dead = 1'b1;
             break;
           end
@@ -496,7 +497,7 @@ module srr_campaign;
           if (!srr_tb_top.u_sites.entry_occupied(item.slot)) begin
             dead = srr_tb_top.cycle == start + 1 && !srr_tb_top.irq;
             detected = 1'b1;
-            settle   = 0;
+            settle = 0;
           end
         end
         SITE_CHECKPOINT: begin
@@ -509,8 +510,11 @@ module srr_campaign;
               ) != flipped) begin
             overwritten = 1'b1;
           end
-          if (srr_tb_top.u_sites.checkpoint_slot_of(item.index, item.word) != item.slot &&
-              !srr_tb_top.u_sites.checkpoint_dirty_word(item.index, item.word)) begin
+          if (srr_tb_top.u_sites.checkpoint_slot_of(
+                  item.index, item.word
+              ) != item.slot && !srr_tb_top.u_sites.checkpoint_dirty_word(
+                  item.index, item.word
+              )) begin
             overwritten = 1'b1;
           end
 
