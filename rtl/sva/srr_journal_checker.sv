@@ -315,12 +315,29 @@ module srr_journal_checker
       mode_q, write_ring, journal_rings_o[write_ring].tail
   ));
 
+  // Compare the word address of a coalesce target only while its tag code holds. An upset of
+  // the open tag after the store decided is reported and rolls the epoch back, and the landing
+  // writes the fields again.
+  // verilator lint_off UNUSEDSIGNAL
+  srr_tag_t coalesce_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TagCheckWidth-1:0] coalesce_tag_check;
+
+  assign coalesce_tag = journal_tags_o[write_slot[SlotBits-1:0]];
+
+  srr_hsiao_enc #(
+      .InfoWidth (TagInfoWidth),
+      .CheckWidth(TagCheckWidth)
+  ) u_coalesce_tag_enc (
+      .info_i ({coalesce_tag.word_addr, coalesce_tag.mask, coalesce_tag.device}),
+      .check_o(coalesce_tag_check)
+  );
+
   a_coalesce_into_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_land && !write_allocate && !ring_discard[write_ring] |->
-      journal_tags_o[write_slot[SlotBits-1:0]].written &&
-      !journal_tags_o[write_slot[SlotBits-1:0]].validated &&
-      journal_tags_o[write_slot[SlotBits-1:0]].word_addr == write_word_addr);
+      coalesce_tag.written && !coalesce_tag.validated &&
+      (coalesce_tag.word_addr == write_word_addr || coalesce_tag_check != coalesce_tag.check));
 
   // Tag repair: requests wait, frees wait, and the write goes to the allocation it started on
   for (genvar core = 0; core < NumCores; core++) begin : g_repair_intake
