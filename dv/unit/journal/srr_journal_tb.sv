@@ -1764,6 +1764,9 @@ module srr_journal_tb;
   task automatic empty_tests();
     int unsigned guard;
     $display("journal: empty ring across a VP with a store still landing");
+
+    // Start from reset, since the error tests leave flipped tags behind
+    restart();
     set_traffic(0, 0, 0, 100, 0, 1);
     if (cfg.mode != MODE_LOCKSTEP) begin
       run_phase(MODE_LOCKSTEP, 0);
@@ -1911,8 +1914,8 @@ module srr_journal_tb;
     relaxed = 1'b1;
     run_phase(MODE_LOCKSTEP, cycles / 6);
 
-    empty_tests();
     error_tests();
+    empty_tests();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
              stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);

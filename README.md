@@ -25,8 +25,8 @@ point.
   AXI requests are compared, one 128-entry journal) and split (each core has its own context and a
   64-entry ring).
 - Store journal with a two-stage address match, an in-flight store table, coalescing with
-  read-merge, flash validate and discard, tag parity with repair of validated tags, and a
-  pointer cross-check.
+  read-merge, flash validate and discard, a (42,35) Hsiao check code on every tag with repair of
+  validated tags, and a pointer cross-check.
 - Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
   validated entry and memory.
 - Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
@@ -141,9 +141,9 @@ These changes removed logic that carried no function. No feature or check was dr
 
 - The tag array decodes each ring's head, start and tail into position ranges once per ring,
   instead of comparing every slot's position with the pointers, for both the state cross-check
-  and the entries freed by the drain. The address of a tag parity error is reduced once per bank
-  and then given to the ring that owns the bank. The parity of every written entry is still
-  checked in every cycle.
+  and the entries freed by the drain. The address of a tag error is reduced once per bank and
+  then given to the ring that owns the bank. The tag of every written entry is still checked in
+  every cycle.
 - The journal's match stage selects the open entry of a load's word for its stores anyway, so it
   hands that slot and mask to forwarding with the load, and forwarding no longer selects it again.
 - A load that waits for an older validated entry no longer keeps a 128-bit vector of slots to
@@ -154,10 +154,10 @@ These changes removed logic that carried no function. No feature or check was dr
 
 The units that stay far above the plan do so for these reasons:
 
-- Journal tag array: every entry carries a 30-bit comparator for the two-stage match and a
-  35-bit parity tree that the specification requires in every cycle, which with the flag updates
-  come to about 200 cells per entry on top of its 40 flops, while the plan counted the flops
-  alone.
+- Journal tag array: every entry carries a 30-bit comparator for the two-stage match and the
+  syndrome tree of its (42,35) tag code, checked in every cycle, which with the flag updates come
+  to about 215 cells per entry on top of its 46 flops, while the plan counted 40 flops and
+  nothing else. The tag code replaced a single parity bit, which let two flipped bits pass.
 - Register checkpoint: the 4,992 slot flops are as planned, and two 32-to-1 word reads per file
   for the two-register restore beats add the rest.
 - Drain engine: each bank has a (75,67) decoder and a 64-to-1 tag read for burst planning, and
@@ -178,16 +178,14 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Withheld mirrored responses in lockstep | partly run at top level | The mirror passes a B or R to core 1 only if it answers core 1's oldest owed request (`make unit-coreside`, case of a write that core 1 leaves out). On this design `sort_lockstep`, `crc_lockstep`, `matmul_lockstep`, `list_lockstep`, `lockstep_load_address` and `random` pass, and `drain_device_pending` no longer gives core 1 a B but still escalates (bench fault). `programs_lockstep`, `restore_restart` and the campaign have not been run on it |
 | Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Epoch close after the VP | not yet reviewed | The VP no longer waits for an empty insert pipeline, and the journal validates the closing epoch once its decided stores have landed (specification, Conditions). This architecture change has not yet had an independent design review |
-| Drain stop in the error-flag cycle and withheld restarts | not yet reviewed | The drain and the memory port's AW intake stop in the cycle of every error flag and of a trap-window escalation decided during an abort, the memory port holds back an AW queued behind the presented one after a stop and sends W beats only for presented AWs, and the checkpoint withholds a restart that a new restore or an abort overtakes (see the architecture, Recovery sequencer). The port hold, the W allowance and the stop on the late trap-window escalation have not yet had an independent design review, and `make synth` has not been re-run to time the stop's path |
-| Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag parity error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
-| Upset campaign not run in full (`make campaign`) | missed target | Only shard 1 of 16 has been run. On a trial build with the tag code it reached 99.920% and failed on its one miss: a core 0 register upset in lockstep, after which core 1 received a B response with no write accepted in the cycle of the error flag (the reference model and the core model report it). The same B was seen on the design before the tag code. In an earlier trial build with the tag code, but without the containment fix, shard 1 stopped at about injection 328 on the assertion `a_coalesce_into_open`, after a repaired double tag flip (one word-address bit and one check bit) of a validated entry; the later trial did not hit it. Before the tag code, 37 double tag flips of validated entries that tag parity misses were masked |
-| Upset campaign on the merged design | not run | The tag code is not yet on main, so this branch still injects into the 37 tag bits of the parity design. The campaign's tag sites and outcome checks for the 42-bit tag code (every single or double flip of an open entry rolls back, a single flip of a validated entry and a double flip that takes a check bit are repaired, two flipped field bits escalate) were run on the trial builds only |
+| Later design changes | reviewed on paper only | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) have not had one |
+| Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
+| Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
+| `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
+| Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
-| Two flipped tag bits of a journal entry | weakness, seen in the campaign | Tag parity misses an even number of flips. Loads of the entry's word then miss it and return older data from memory, which the reference model reports, and the double error is found only when the drain decodes the entry (escalation) or never, if the drain had already read it out. The campaign counts such an injection as missed when the model saw wrong data before its outcome. Seen in shards 2 and 3 of the run below (`make campaign`, seeds 2 and 3), which therefore fail |
-| Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag parity and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
+| Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured once on a shared machine at a load average of 11 to 19. The six known-failure runs take up to 7 minutes each, two of them until the bench watchdog, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
 | Scrub verdict in the VP conditions | not timed | The scrubber's double-error verdict on a dirty log slot now holds off the VP of its cycle, so the path runs from the scrub decoder through the sequencer's VP decision to the checkpoint select flips and the journal validate. `make synth` has not been re-run on this change |
