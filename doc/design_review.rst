@@ -299,14 +299,18 @@ Findings
        arriving while the validate is pending is not stated either. Applied at that edge with
        the old start, it would drop the closing entries the same way.
      - High
-     - No design change. The journal ignores the discard of a ring for as long as its validate
-       is pending, the validate cycle included, at every stage from the select stage to the
-       in-flight table, and the next epoch's stores wait at the intake until that cycle, where a
-       discard drops them. The Recovery section of the interface specification now keeps the
-       stores of a closing epoch out of the squash, as its Conditions section does.
-     - No test yet. A directed test needs a VP with a store held in the write stage by bank
-       traffic and a parity error one cycle after it, with the reference model checking that the
-       store reaches memory.
+     - The journal already kept the closing stores: it drops nothing of a ring at any stage from
+       the select stage to the in-flight table while the ring's validate is pending, the validate
+       cycle included, and the next epoch's stores wait at the intake until then. It used to
+       ignore such a discard altogether, which left the claims of stores squashed at the port
+       behind (``device_second_store``). It now holds the discard and applies it in the cycle
+       after the close, when the ring has no entry of the discarded epoch left. The Recovery
+       section of the interface specification now keeps the stores of a closing epoch out of the
+       squash, as its Conditions section does.
+     - ``device_second_store`` (split mode, a rollback whose discard meets a waiting close)
+       passes. Assertions ``a_discard_not_lost`` and ``a_discard_returns_claims`` in
+       ``srr_journal_checker.sv``. No test holds a store in the write stage by bank traffic and
+       raises the error one cycle after the VP.
    * - R17
      - Split mode, ring 0 empty and the drain idle. Core 0 stores to memory word M in cycle a and
        issues a device load right behind it. M allocates a new entry and is in the select stage at
@@ -343,9 +347,11 @@ Findings
        epoch, and E is repaired after the validate all the same. A single ECC error in E found by a
        load in t+2 takes the same path.
      - Low
-     - Needs a design change. While the validate of a ring is pending, every written entry of the
-       ring belongs to the closing epoch, so the tag check and the decoders should class errors in
-       such entries as errors in validated data, and the tag repair may start on them.
+     - Not fixed, and listed in the README known issues. No data is lost, because the entry is
+       corrected, repaired or escalated once it is validated. The fix would be this: while the
+       validate of a ring is pending, every written entry of the ring belongs to the closing epoch,
+       so the tag check and the decoders should class errors in such entries as errors in validated
+       data, and the tag repair may start on them.
      - No test yet. ``make unit-journal`` can place a tag flip and an SRAM flip in an entry that
        lands after the VP.
    * - R19
@@ -386,10 +392,9 @@ Findings
        detection, with a core that takes the full 2 cycles to halt. All are within 48. Each flag
        costs the drain one cycle, so the fault-free commit rate is unchanged. Findings R21 and R22
        come from the review of this change.
-     - ``containment`` passes. ``restore_restart`` passes at the last beat in lockstep on core 1,
-       and its cases on core 0 and in split mode stop at the bench watchdog (see R11).
-       ``make unit-sequencer`` measures the last-beat case. No test yet for an AW in the memory
-       port's register slice at the flag.
+     - ``containment``, ``containment_ecc`` (with AWREADY held low across the flag) and
+       ``restore_restart`` (all seven cases) pass. ``make unit-sequencer`` measures the last-beat
+       case, and ``make unit-drain`` places AWs in the memory port's register slice at the flag.
    * - R21
      - Memory holds AWREADY low. AW a is presented on the memory port and the drain hands AW b to
        the port's register slice in cycle D-1. In D a load decodes a double error in a validated
@@ -487,11 +492,11 @@ Findings
        95%. Left out, a stuck-at-0 error output disables the tag check of its entry with nothing to
        show it at startup.
      - Medium
-     - Needs a design change. With the journal empty in self-test, write a pattern into every tag
-       entry through the tag write path with up to two chosen positions flipped, and capture the AND
-       and the OR of the 128 tag-error flags in a result register. Add one tag checker to
-       ``make selftest-coverage``, counted once per entry, and mask the tag reports while self-test
-       is on.
+     - Not fixed, and listed in the README known issues. The design change would be this: with the
+       journal empty in self-test, write a pattern into every tag entry through the tag write path
+       with up to two chosen positions flipped, and capture the AND and the OR of the 128 tag-error
+       flags in a result register. Add one tag checker to ``make selftest-coverage``, counted once
+       per entry, and mask the tag reports while self-test is on.
      - No test yet. ``make selftest-coverage`` has no tag checker in its fault list.
 
 Runs
