@@ -109,9 +109,9 @@ of every program run.
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.84% (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
-| Cells, full size | about 55,000 (plan) | 130,899 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 21,505 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +1.13 ns | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 22,333 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +1.044 ns (tag repair decode to the tag check bits) | yes | `make synth` |
 
 ### Synthesis by unit
 
@@ -120,22 +120,25 @@ the local counts of every kept module to its unit by instance path. It fails if 
 sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
 gives three `make synth` runs at full size: before and after the area changes listed below the
 table (+1.949 ns and +1.979 ns of slack), and the design as it stands, which adds the self-test
-multiplexers, tag repair, the device replay entry and the drain stop to the second run.
+multiplexers of both comparators, tag repair, the (42,35) tag code, the device replay entry, the
+drain stop and the memory port's hold to the second run. The scrub verdict that holds off a VP
+and the escalation stop are on paths with more slack than the worst one, which runs from the tag
+repair's decode into the tag check bits.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 32,288 | 5,120 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,638 | 1,519 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,097 | 800 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 15,121 | 2,132 | 16 |
-| Memory port | 1,101 | 407 | 1,101 | 407 | 1,103 | 407 | 0 |
-| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,281 | 2,011 | 0 |
-| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,232 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,557 | 5,723 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,284 | 275 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,055 | 1,549 | 0 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 33,998 | 5,888 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 17,872 | 1,521 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,726 | 804 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 15,800 | 2,132 | 16 |
+| Memory port | 1,101 | 407 | 1,101 | 407 | 1,250 | 417 | 0 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,529 | 2,011 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,236 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,865 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,371 | 275 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,508 | 1,591 | 0 |
 | Top and reset synchronizer | 3 | 2 | 3 | 2 | 243 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 130,899 | 21,505 | 272 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,398 | 22,333 | 272 |
 
 These changes removed logic that carried no function. No feature or check was dropped.
 
@@ -178,7 +181,7 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Cells 130,899 and flops 21,505 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
+| Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Later design changes | reviewed on paper only | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) have not had one |
 | Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
 | Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
@@ -188,7 +191,6 @@ as KNOWN without failing.
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured once on a shared machine at a load average of 11 to 19. The six known-failure runs take up to 7 minutes each, two of them until the bench watchdog, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
-| Scrub verdict in the VP conditions | not timed | The scrubber's double-error verdict on a dirty log slot now holds off the VP of its cycle, so the path runs from the scrub decoder through the sequencer's VP decision to the checkpoint select flips and the journal validate. `make synth` has not been re-run on this change |
 | Device read behind a landing store, DRAINED behind a landing store | not covered at the top level | `make unit-journal` checks in every cycle that a ring reads empty only with no store of its context held, but no top-level run puts a device load or a drain request right behind a store with the memory model checking that the read or DRAINED follows the store's B |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
