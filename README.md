@@ -102,12 +102,12 @@ of every program run.
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 552 rollbacks in 18 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 244859 from the commit compare, restart at 244883) | yes | `make recovery` after `make top-test` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 303 rollbacks in 21 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 24 cycles, worst of 5,290 rollbacks in the 15 complete shards of `make campaign` | yes | `make recovery` after `make top-test` or `make campaign` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
-| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 99.920% of 1,250 (shard 1, seed 1, on a trial build of this design with the tag code merged): 486 corrected, 345 rolled back, 418 escalated, 0 masked, 1 missed, 438 more dead. Before the containment and tag-code changes the same shard gave 96.96% (38 masked) | no, 1,250 of 20,000 run | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
-| Run time of one campaign shard of 1,250 injections | none | 534 s wall, 398 s CPU (trial build with the tag code, at a load average of 15 to 25 on the shared 8-core machine); 16 shards on 8 free cores are therefore expected to take 15 to 20 minutes | | `make campaign CAMPAIGN_SHARDS=1 CAMPAIGN_INJECTIONS=1250` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 18,750 counted upsets (15 of the 16 shards ran to the end; shard 14 stopped on an assertion after 1,226): 7,166 corrected, 5,289 rolled back, 6,295 escalated, 0 masked, 0 missed, and 6,183 more upsets dead and not counted. 13 shards fail their own checks (see the known issues) | no, 18,750 of 20,000 counted | `make campaign` |
+| Run time of the campaign, 16 shards of 1,250 injections | none | 28 min 49 s wall, 104 min CPU, on 8 cores shared with a `.ci/run` | | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.84% (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%) | yes | `make selftest-coverage` |
-| RTL line and branch coverage over the top-level runs | 90% each | 97.6% of lines (2,517 of 2,578), 96.3% of branches (1,812 of 1,882); the five cover points are hit 7 to 9,494 times | yes | `make coverage` |
+| RTL line and branch coverage over the top-level runs | 90% each | 98.2% of lines (2,608 of 2,655), 97.1% of branches (1,869 of 1,924); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 22,333 | no | `make synth` |
@@ -187,6 +187,8 @@ as KNOWN without failing.
 | Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
 | `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
+| Open-entry double tag flips that escalate | failing campaign check | In `make campaign`, 17 of the 1,152 double flips of an open entry's tag escalated with cause 7 instead of rolling back as the specification states, and 12 shards fail on that check. No data reached memory wrongly (0 missed), but the cause has not been analysed. A further 27 such flips escalated for an allowed reason |
+| Campaign shard 14 stopped on `a_one_open_per_word` | failing campaign run | The journal assertion fired in a `sort` round in lockstep after injection 1,226 of seed 14, so that shard has no total line and its injections are not counted. Not analysed. The likely cause is the one given for `a_coalesce_into_open` below: a flipped open tag can make two open entries hold one word until the rollback discards them |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
