@@ -536,23 +536,19 @@ The results in the table come from these runs.
      - Pass. Every offset of the register block answers without PSLVERR exactly when the C
        header names it.
    * - ``make top-test``
-     - 38 of 44 runs pass. The other six are the listed known failures of
-       ``dv/tb/known_failures.list`` at the time of the run: ``campaign_ci``,
-       ``restore_restart``, ``device_second_store``, ``drain_device_pending``,
-       ``split_rollback_drain``, and ``drain_switch_error``, which passes since the reference
-       model was fixed (below). The worst recovery over these runs is 24 cycles from the error
-       flag to the last restart (``make recovery``).
+     - All 48 runs pass, with no known failure listed. The worst recovery over these runs is 24
+       cycles from the error flag to the last restart (``make recovery``).
    * - ``make formal``
      - The four SymbiYosys proofs pass (abc pdr, unbounded): order and no loss or duplication in
        the core-port FIFO, the pending-store queue and the memory-port skid buffer, and the claim
        accounting of a journal ring of 8 entries. Their concurrent SVA forms pass 200,000 cycles
        of random stimulus in Verilator.
    * - ``make coverage``
-     - 97.6% of the RTL lines (2,517 of 2,578) and 96.3% of its branches (1,812 of 1,882),
+     - 98.2% of the RTL lines (2,608 of 2,655) and 97.1% of its branches (1,869 of 1,924),
        merged from the top-level runs. Every cover point of the test plan is hit: an error in
-       the cycle of a VP 20 times, an error during a restore 7 times, a full journal while
-       memory stalls 9,494 cycles, a load with bytes from both epochs 193 times and SLVERR
-       during the drain 9 times. The known failures that stop on an assertion write no data.
+       the cycle of a VP 13 times, an error during a restore 9 times, a full journal while
+       memory stalls 7,620 cycles, a load with bytes from both epochs 251 times and SLVERR
+       during the drain 9 times.
    * - ``make mutants``
      - All 30 rows are killed by their unit tests; none is waived and none needed an
        equivalence proof.
