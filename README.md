@@ -78,12 +78,11 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
 
 `.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and elaboration clean,
-the nine unit testbenches passing, 38 of the 44 top-level runs passing while the other six were
-the known failures listed at that time, the four proofs passing, the coverage above its targets,
-and all 30 mutant rows killed. It took 38 minutes 20 seconds of wall time (`time .ci/run`), with
-166 minutes of CPU time, on a machine shared with a synthesis run and other builds at a load
-average of 11 to 19. The requirements aim at half an hour once coverage, formal and mutants are
-in CI. The time has not been measured on an idle machine.
+the nine unit testbenches passing, all 48 top-level runs passing with no known failure listed,
+the four proofs passing, the coverage above its targets, and all 30 mutant rows killed. It took
+38 minutes 14 seconds of wall time (`time .ci/run`), with 177 minutes of CPU time, while the
+full `make campaign` ran on the same 8 cores. The requirements aim at half an hour once
+coverage, formal and mutants are in CI. The time has not been measured on an idle machine.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -192,7 +191,7 @@ as KNOWN without failing.
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
-| CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured once on a shared machine at a load average of 11 to 19. The six known-failure runs take up to 7 minutes each, two of them until the bench watchdog, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
+| CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured on a machine that ran the full upset campaign at the same time. The journal testbench takes about 8 minutes in Verilator alone, and six of the mutant rows rebuild it, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
 | Device read behind a landing store, DRAINED behind a landing store | not covered at the top level | `make unit-journal` checks in every cycle that a ring reads empty only with no store of its context held, but no top-level run puts a device load or a drain request right behind a store with the memory model checking that the read or DRAINED follows the store's B |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
