@@ -18,8 +18,9 @@ module srr_ram_1p #(
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned MacroAddrWidth = 6;
 
-  if (Depth != MacroDepth || Width > MacroWidth) begin : g_unsupported
-    $fatal(1, "srr_ram_1p: only 64 words of up to 64 bits map onto the macro");
+  // Use the low rows of the macro for a shallower journal
+  if (Depth > MacroDepth || Width > MacroWidth) begin : g_unsupported
+    $fatal(1, "srr_ram_1p: only up to 64 words of up to 64 bits map onto the macro");
   end
 
   logic [MacroWidth-1:0] macro_wdata;
