@@ -74,6 +74,8 @@ Offset Name                 Access Reset        Description
 0x160  ST_C_RESULT0..7      RO     0x0000_0000  Checkpoint-code decoder results, 8 slots, stride 4
 0x180  ST_CMP_RESULT        RO     0x0000_0000  Comparator result
 0x184  ST_REQ_RESULT        RO     0x0000_0000  Request compare result
+0x188  ST_TAG_COMMAND       WP     0x0000_0000  Tag checker self-test start
+0x18C  ST_TAG_STATUS        RO     0x0000_0000  Tag checker self-test progress and result
 0x200  CNT_COMMIT0          CNT    0x0000_0000  Aligned commits of context 0
 0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
 0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
@@ -125,7 +127,8 @@ Bits  Field       Reset  Description
 31:2  reserved    0      Write 0, read 0
 ===== =========== ====== =====================================================================
 
-A write that sets SELFTEST after the first START gets PSLVERR. While SELFTEST is 1 the Hsiao
+A write that sets SELFTEST after the first START gets PSLVERR, and so does any write to CTRL
+while a tag self-test run is in progress (ST_TAG_STATUS.BUSY). While SELFTEST is 1 the Hsiao
 decoders, the lockstep commit comparator and the AXI request compare take their inputs from the
 self-test registers, their verdicts are captured in the result registers, and no error from them
 reaches recovery.
@@ -386,6 +389,75 @@ R valid alone reports no mismatch, and neither does a pattern with no flip.
 
 The self-test verdicts never reach the sequencer. They are not logged or counted and raise no
 interrupt.
+
+Tag checker self-test
+---------------------
+
+You start a run by writing ST_TAG_COMMAND.START while CTRL.SELFTEST is 1 and no run is in
+progress. The journal is empty at that point, because it accepts no store before the first START.
+The run tests entry 0 first and entry JournalDepth - 1 last, in the same way in both modes. Each
+entry is written with 48 tags in consecutive cycles, 37 with a valid check code and 11 with one or
+two flipped bits of the 42 tag bits, and then its written flag is cleared. Each tag and the
+cleared entry give one verdict. A tag with flipped bits must be reported as a tag error of an open
+entry with the word address held in the entry, and a clean tag and the cleared entry must report
+no error. An entry fails when any of its 49 verdicts is wrong. The tags are listed in the
+architecture description (Checker self-test).
+
+The run takes 49 × JournalDepth + 5 cycles, which is 6,277 cycles at 128 entries and 1,573 at the
+layout depth of 32. Counting the access phase of the START write as cycle 0, ST_TAG_STATUS.BUSY is
+1 from cycle 1 to cycle 49 × JournalDepth + 5. From the next cycle on BUSY is 0, DONE is 1, and
+FAIL, FIRST and COUNT hold the result of the run. During the run they show the entries judged so
+far. A read of ST_TAG_STATUS returns the state of the cycle of its setup phase.
+
+A write to ST_TAG_COMMAND gets PSLVERR and has no effect while CTRL.SELFTEST is 0 or a run is in
+progress, and so does a write that leaves START at 0 or sets a reserved bit. A write to CTRL
+during a run gets PSLVERR, so the block stays in self-test and COMMAND.START stays illegal until
+the run ends. The other self-test registers can be written during a run, and the decoder and
+comparator self-test goes on as before. Each START clears DONE, FAIL, FIRST and COUNT.
+
+While CTRL.SELFTEST is 1 no journal error reaches the sequencer, so a run logs, counts and
+interrupts nothing, and its verdicts are seen only in ST_TAG_STATUS. A run does not move the ring
+pointers or access the journal SRAM, and OCCUPANCY and PEAK_OCCUPANCY stay 0. When it ends no
+entry is written or validated, and the journal is empty as before the run. You can then clear
+CTRL.SELFTEST and write COMMAND.START.
+
+**ST_TAG_COMMAND (0x188)**
+
+===== ========= ===============================================================
+Bit   Field     Description
+===== ========= ===============================================================
+0     START     Start a tag self-test run (write-only pulse, reads 0)
+31:1  reserved  Write 0
+===== ========= ===============================================================
+
+**ST_TAG_STATUS (0x18C)**
+
+====== ========= ==============================================================
+Bits   Field     Description
+====== ========= ==============================================================
+0      BUSY      A run is in progress
+1      DONE      A run has ended since the last START (0 after reset)
+2      FAIL      At least one entry has failed since the last START
+7:3    reserved  Read 0
+14:8   FIRST     Lowest failing entry, 0 when no entry has failed
+15     reserved  Read 0
+23:16  COUNT     Number of failing entries, 0 to JournalDepth
+31:24  reserved  Read 0
+====== ========= ==============================================================
+
+A stuck check output of one entry shows in the result as follows.
+
+======================================= ==========================================
+Check output of entry i                 ST_TAG_STATUS after the run
+======================================= ==========================================
+Not stuck                               DONE 1, FAIL 0, FIRST 0, COUNT 0
+Stuck at 0                              DONE 1, FAIL 1, FIRST i, COUNT 1
+Stuck at 1                              DONE 1, FAIL 1, FIRST 0, COUNT JournalDepth
+======================================= ==========================================
+
+An output stuck at 1 fails every entry, because each entry then sees a tag error on its clean
+tags. The signal that a testbench may force to model a stuck output is given in the interface specification
+(Verification observation points).
 
 Counters
 --------
