@@ -38,4 +38,5 @@ rtl/srr_reset_sync.sv
 rtl/srr_sequencer.sv
 rtl/srr_sequencer_context.sv
 rtl/srr_sequencer_error_merge.sv
+rtl/srr_tag_selftest.sv
 rtl/srr_top.sv

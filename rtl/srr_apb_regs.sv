@@ -22,6 +22,8 @@ module srr_apb_regs
     input  srr_st_verdict_t [ SelftestSlots-1:0] checkpoint_apb_st_i,
     input  logic                                 commit_apb_mismatch_i,
     input  logic                                 lockstep_apb_mismatch_i,
+    output logic                                 apb_journal_tag_start_o,
+    input  srr_tag_status_t                      journal_apb_tag_st_i,
     output logic                                 irq_o
 );
 
@@ -57,6 +59,8 @@ module srr_apb_regs
   localparam offset_t OffsetStJResultFirst = 12'h140;
   localparam offset_t OffsetStCmpResult = 12'h180;
   localparam offset_t OffsetStReqResult = 12'h184;
+  localparam offset_t OffsetStTagCommand = 12'h188;
+  localparam offset_t OffsetStTagStatus = 12'h18C;
   localparam offset_t OffsetPeakOccupancy = 12'h294;
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5352_0100;
@@ -189,6 +193,8 @@ module srr_apb_regs
   srr_st_verdict_t  [    SelftestSlots-1:0]                            st_checkpoint_result;
   logic                                                                st_compare_mismatch;
   logic                                                                st_request_mismatch;
+  logic                                                                tag_start_q;
+  logic                                                                tag_busy;
 
   // Counters
   logic             [      NumCounters-1:0]                            counter_hit;
@@ -200,6 +206,9 @@ module srr_apb_regs
   assign apb_access = apb_req_i.psel && apb_req_i.penable;
   assign address = apb_req_i.paddr;
   assign write_data = apb_req_i.pwdata;
+
+  // A tag self-test run counts as busy from its start pulse
+  assign tag_busy = tag_start_q || journal_apb_tag_st_i.busy;
 
   // Mode, interval and regions change only while every core is halted
   assign window_open = !started_q || (seq_apb_drained_i && drain_pending_q);
@@ -254,7 +263,7 @@ module srr_apb_regs
         OffsetId: read_data = IdValue;
         OffsetCtrl: begin
           read_data   = DataWidth'({selftest_q, mode_q});
-          write_legal = window_open && !(write_data[1] && started_q);
+          write_legal = window_open && !(write_data[1] && started_q) && !tag_busy;
         end
         OffsetCommand: write_legal = command_legal;
         OffsetStatus: begin
@@ -350,6 +359,8 @@ module srr_apb_regs
         end
         OffsetStCmpResult: read_data[0] = st_compare_mismatch;
         OffsetStReqResult: read_data[0] = st_request_mismatch;
+        OffsetStTagCommand: write_legal = (write_data == DataWidth'(1)) && selftest_q && !tag_busy;
+        OffsetStTagStatus: read_data = tag_status_word(journal_apb_tag_st_i, tag_start_q);
         OffsetPeakOccupancy: begin
           read_data   = DataWidth'(peak_occupancy_q);
           write_legal = 1'b1;
@@ -523,6 +534,17 @@ module srr_apb_regs
       .request_mismatch_o  (st_request_mismatch)
   );
 
+  // Tag checker self-test start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_start_q <= 1'b0;
+    end else begin
+      tag_start_q <= write_now && (address == OffsetStTagCommand);
+    end
+  end
+
+  assign apb_journal_tag_start_o = tag_start_q;
+
   // Error log
   assign log_clear = write_now && address == OffsetErrInfo && write_data[31];
 
@@ -643,6 +665,18 @@ module srr_apb_regs
     result_word[1:0] = result.ecc_class;
     result_word[2] = result.data_match;
     result_word[15:8] = result.syndrome;
+  endfunction
+
+  // Lay out the tag self-test status, which reads as a fresh run while the start is on its way
+  function automatic srr_word_t tag_status_word(srr_tag_status_t status, logic starting);
+    tag_status_word = '0;
+    tag_status_word[0] = status.busy || starting;
+    if (!starting) begin
+      tag_status_word[1] = status.done;
+      tag_status_word[2] = status.fail;
+      tag_status_word[14:8] = status.first;
+      tag_status_word[23:16] = status.count;
+    end
   endfunction
 
   // Inputs read only by software or reserved for later use

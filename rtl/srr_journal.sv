@@ -45,6 +45,8 @@ module srr_journal
     input  srr_st_journal_t                             apb_journal_selftest_i,
     output srr_st_verdict_t                             journal_apb_selftest_merge_o,
     output srr_st_verdict_t                             journal_apb_selftest_repair_o,
+    input  logic                                        apb_journal_tag_start_i,
+    output srr_tag_status_t                             journal_apb_tag_status_o,
     output logic              [OccupancyWidth-1:0]      journal_apb_occupancy_o
 );
 
@@ -251,6 +253,23 @@ module srr_journal
   // Errors and status
   srr_error_t        [      NumContexts-1:0]                      error_q;
   srr_error_t        [      NumContexts-1:0]                      error_d;
+  logic                                                           error_masked;
+
+  // Tag checker self-test
+  logic                                                           tag_selftest_busy;
+  logic                                                           tag_selftest_write;
+  logic                                                           tag_selftest_clear;
+  srr_slot_t                                                      tag_selftest_slot;
+  srr_word_addr_t                                                 tag_selftest_word_addr;
+  srr_strb_t                                                      tag_selftest_mask;
+  logic                                                           tag_selftest_device;
+  logic              [    TagCheckWidth-1:0]                      tag_selftest_check_flip;
+  logic                                                           tags_land_valid;
+  logic                                                           tags_land_allocate;
+  srr_slot_t                                                      tags_land_slot;
+  srr_word_addr_t                                                 tags_land_word_addr;
+  srr_strb_t                                                      tags_land_mask;
+  logic                                                           tags_land_device;
   logic              [   OccupancyWidth-1:0]                      occupancy_q;
 
   // Follow the mode. The rings restart at position zero after a change, which the drain
@@ -327,6 +346,33 @@ module srr_journal
     end
   end
 
+  // Test the tag checkers through the tag write path while the journal is empty
+  srr_tag_selftest #(
+      .JournalDepth(JournalDepth)
+  ) u_tag_selftest (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .start_i               (apb_journal_tag_start_i),
+      .busy_o                (tag_selftest_busy),
+      .tags_write_o          (tag_selftest_write),
+      .tags_clear_o          (tag_selftest_clear),
+      .tags_slot_o           (tag_selftest_slot),
+      .tags_word_addr_o      (tag_selftest_word_addr),
+      .tags_mask_o           (tag_selftest_mask),
+      .tags_device_o         (tag_selftest_device),
+      .tags_check_flip_o     (tag_selftest_check_flip),
+      .journal_error_i       (error_q),
+      .tags_validated_error_i(tag_check_validated_error),
+      .status_o              (journal_apb_tag_status_o)
+  );
+
+  assign tags_land_valid = write_land || tag_selftest_write;
+  assign tags_land_allocate = write_q.allocate || tag_selftest_write;
+  assign tags_land_slot = tag_selftest_write ? tag_selftest_slot : write_q.slot;
+  assign tags_land_word_addr = tag_selftest_write ? tag_selftest_word_addr : write_q.info.word_addr;
+  assign tags_land_mask = tag_selftest_write ? tag_selftest_mask : write_q.info.mask;
+  assign tags_land_device = tag_selftest_write ? tag_selftest_device : write_q.info.device;
+
   // Compare against the tags and the in-flight stores
   srr_journal_tags #(
       .JournalDepth(JournalDepth)
@@ -334,16 +380,17 @@ module srr_journal
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .mode_i                 (mode_q),
-      .clear_i                (mode_change),
+      .clear_i                (mode_change || tag_selftest_clear),
       .compare_word_addr_i    (intake_req.word_addr),
       .compare_ring_i         (intake_ring),
       .compare_match_o        (compare_match),
-      .land_valid_i           (write_land),
-      .land_allocate_i        (write_q.allocate),
-      .land_slot_i            (write_q.slot),
-      .land_word_addr_i       (write_q.info.word_addr),
-      .land_mask_i            (write_q.info.mask),
-      .land_device_i          (write_q.info.device),
+      .land_valid_i           (tags_land_valid),
+      .land_allocate_i        (tags_land_allocate),
+      .land_slot_i            (tags_land_slot),
+      .land_word_addr_i       (tags_land_word_addr),
+      .land_mask_i            (tags_land_mask),
+      .land_device_i          (tags_land_device),
+      .land_check_flip_i      (tag_selftest_check_flip),
       .repair_valid_i         (repair_write_valid),
       .repair_slot_i          (repair_write_slot),
       .repair_word_addr_i     (repair_write_word_addr),
@@ -823,12 +870,13 @@ module srr_journal
   end
 
   // Register the state cross-check before ranking it, since the range compare over every entry
-  // fills most of a cycle. A state error escalates, so the extra cycle costs nothing.
+  // fills most of a cycle. A state error escalates, so the extra cycle costs nothing. Self-test
+  // tags are written outside the ring pointers, so their mismatch is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_error_q <= '0;
     end else begin
-      state_error_q <= state_error | ring_pointer_error;
+      state_error_q <= (state_error & ~{NumContexts{tag_selftest_busy}}) | ring_pointer_error;
     end
   end
 
@@ -894,7 +942,9 @@ module srr_journal
 
   assign journal_tags_o = tags;
   assign journal_rings_o = rings;
-  assign journal_seq_error_o = error_q;
+  // Keep every journal report from the sequencer while the checkers are in self-test
+  assign error_masked = apb_journal_selftest_i.enable || tag_selftest_busy;
+  assign journal_seq_error_o = error_masked ? '0 : error_q;
   assign journal_apb_occupancy_o = occupancy_q;
 
   // Gather one flag of every tag

@@ -18,6 +18,7 @@ module srr_journal_tags
     input  srr_word_addr_t                         land_word_addr_i,
     input  srr_strb_t                              land_mask_i,
     input  logic                                   land_device_i,
+    input  srr_tag_check_t                         land_check_flip_i,
     input  logic                                   repair_valid_i,
     input  srr_slot_t                              repair_slot_i,
     input  srr_word_addr_t                         repair_word_addr_i,
@@ -59,6 +60,7 @@ module srr_journal_tags
   srr_strb_t                                             field_mask;
   logic                                                  field_device;
   logic           [TagCheckWidth-1:0]                    field_check;
+  logic           [TagCheckWidth-1:0]                    field_check_written;
 
   srr_slot_t      [  NumContexts-1:0]                    position_mask;
   logic           [  NumContexts-1:0][ JournalDepth-1:0] occupied_range;
@@ -85,6 +87,9 @@ module srr_journal_tags
       .info_i ({field_word_addr, field_mask, field_device}),
       .check_o(field_check)
   );
+
+  // Flip check bits of a self-test tag, zero otherwise
+  assign field_check_written = field_check ^ land_check_flip_i;
 
   // Place every slot in its ring
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_place
@@ -234,7 +239,7 @@ module srr_journal_tags
       word_addr_field_q <= field_word_addr;
       mask_field_q <= field_mask;
       device_field_q <= field_device;
-      check_field_q <= field_check;
+      check_field_q <= field_check_written;
     end
 
     assign word_addr_q[slot] = word_addr_field_q;
@@ -253,6 +258,7 @@ module srr_journal_tags
   // corrects from the SRAM word's code and not from this one.
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_check
     logic [TagCheckWidth-1:0] stored_encoded;
+    logic                     entry_error;
 
     srr_hsiao_enc #(
         .InfoWidth (TagInfoWidth),
@@ -262,7 +268,8 @@ module srr_journal_tags
         .check_o(stored_encoded)
     );
 
-    assign check_error[slot] = written_q[slot] && (stored_encoded != check_q[slot]);
+    assign entry_error = written_q[slot] && (stored_encoded != check_q[slot]);
+    assign check_error[slot] = entry_error;
 
     // Repair a validated entry unless its free takes it away at this edge
     assign repair_candidate_o[slot] = check_error[slot] && validated_q[slot] && !freed[slot] &&

@@ -402,6 +402,18 @@ package srr_pkg;
     logic [JournalCheckWidth-1:0] syndrome;
   } srr_st_verdict_t;
 
+  // Check bits of a journal tag
+  typedef logic [TagCheckWidth-1:0] srr_tag_check_t;
+
+  // Progress and result of the tag checker self-test
+  typedef struct packed {
+    logic [OccupancyWidth-1:0] count;
+    srr_slot_t                 first;
+    logic                      fail;
+    logic                      done;
+    logic                      busy;
+  } srr_tag_status_t;
+
   // Ring position to journal slot: lockstep uses every slot in order,
   // split gives ring p the slots of bank p
   function automatic srr_slot_t srr_ring_slot(srr_mode_e mode, logic ring, srr_slot_t position);

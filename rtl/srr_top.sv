@@ -163,6 +163,8 @@ module srr_top
   srr_st_verdict_t   [ SelftestSlots-1:0]      checkpoint_apb_selftest_slots;
   logic                                        commit_apb_selftest_mismatch;
   logic                                        lockstep_apb_selftest_mismatch;
+  logic                                        apb_journal_tag_start;
+  srr_tag_status_t                             journal_apb_tag_status;
 
   // Reset synchronizer
   srr_reset_sync u_reset_sync (
@@ -302,7 +304,9 @@ module srr_top
       .journal_apb_occupancy_o          (journal_apb_occupancy),
       .apb_journal_selftest_i           (apb_selftest.journal),
       .journal_apb_selftest_merge_o     (journal_apb_selftest_merge),
-      .journal_apb_selftest_repair_o    (journal_apb_selftest_repair)
+      .journal_apb_selftest_repair_o    (journal_apb_selftest_repair),
+      .apb_journal_tag_start_i          (apb_journal_tag_start),
+      .journal_apb_tag_status_o         (journal_apb_tag_status)
   );
 
   // Load forwarding
@@ -495,6 +499,8 @@ module srr_top
       .checkpoint_apb_st_i    (checkpoint_apb_selftest_slots),
       .commit_apb_mismatch_i  (commit_apb_selftest_mismatch),
       .lockstep_apb_mismatch_i(lockstep_apb_selftest_mismatch),
+      .apb_journal_tag_start_o(apb_journal_tag_start),
+      .journal_apb_tag_st_i   (journal_apb_tag_status),
       .irq_o                  (irq_o)
   );
 

@@ -10,6 +10,7 @@ rtl/sva/srr_journal_checker.sv
 rtl/sva/srr_lockstep_axi_checker.sv
 rtl/sva/srr_mem_port_checker.sv
 rtl/sva/srr_sequencer_checker.sv
+rtl/sva/srr_tag_selftest_checker.sv
 rtl/sva/srr_apb_regs_bind.sv
 rtl/sva/srr_checkpoint_bind.sv
 rtl/sva/srr_commit_if_bind.sv
@@ -21,3 +22,4 @@ rtl/sva/srr_journal_bind.sv
 rtl/sva/srr_lockstep_axi_bind.sv
 rtl/sva/srr_mem_port_bind.sv
 rtl/sva/srr_sequencer_bind.sv
+rtl/sva/srr_tag_selftest_bind.sv
