@@ -111,7 +111,9 @@ module srr_journal_tb;
       .journal_apb_occupancy_o          (occupancy),
       .apb_journal_selftest_i           ('0),
       .journal_apb_selftest_merge_o     (),
-      .journal_apb_selftest_repair_o    ()
+      .journal_apb_selftest_repair_o    (),
+      .apb_journal_tag_start_i          (1'b0),
+      .journal_apb_tag_status_o         ()
   );
 
   // Reference model of the rings, indexed by ring position

@@ -9,7 +9,10 @@ rtl/srr_journal_tags.sv
 rtl/srr_journal_inflight.sv
 rtl/srr_journal_bank.sv
 rtl/srr_journal_repair.sv
+rtl/srr_tag_selftest.sv
 rtl/srr_journal.sv
 rtl/sva/srr_journal_checker.sv
 rtl/sva/srr_journal_bind.sv
+rtl/sva/srr_tag_selftest_checker.sv
+rtl/sva/srr_tag_selftest_bind.sv
 dv/unit/journal/srr_journal_tb.sv
