@@ -22,6 +22,9 @@ R_VALID, B_VALID = AW_VALID + 1, AW_VALID + 2
 REQUEST_BITS = B_VALID + 1
 REQUEST_VALIDS = (AW_VALID, W_VALID, AR_VALID, R_VALID, B_VALID)
 
+# Journal tag code: check bits 6:0, then word address, mask and device flag as info bits 34:0
+TAG_INFO, TAG_CHECK = 35, 7
+
 
 def repeat(word, width):
     return sum(word << shift for shift in range(0, width, 32)) & ((1 << width) - 1)
@@ -56,6 +59,25 @@ def request_line(pattern, position=None):
     return f"request {pattern:08x} {flip(position)}"
 
 
+def tag_line(info, first=None, second=None):
+    return f"tag {info:09x} {flip(first)} {flip(second)}"
+
+
+def tag_lines():
+    """The tags that the tag self-test writes into every entry, in the order of its steps."""
+    ones = (1 << TAG_INFO) - 1
+    alternate = 0x555555555 & ones
+    lines = [tag_line(0)]
+    lines += [tag_line(1 << bit) for bit in range(TAG_INFO)]
+    lines.append(tag_line(ones))
+    lines += [tag_line(ones if check % 2 == 0 else 0, check) for check in range(TAG_CHECK)]
+    lines.append(tag_line(ones, TAG_CHECK + TAG_INFO - 1))
+    lines.append(tag_line(0, TAG_CHECK + 0, TAG_CHECK + 17))
+    lines.append(tag_line(alternate, 0, TAG_CHECK - 1))
+    lines.append(tag_line(ones & ~alternate, TAG_CHECK + 5, 3))
+    return lines
+
+
 def code_lines(line, info_width, check_width, rng):
     """Clean words, every single flip, every info bit against a check bit, check bit pairs."""
     words = data_set(info_width, rng)
@@ -84,6 +106,7 @@ def main():
         "# checkpoint <data> <flip 0> <flip 1>",
         "# compare <pattern> <flipped record bit>",
         "# request <pattern> <flipped request bit>",
+        "# tag <info 34:0> <flip 0> <flip 1>, the fixed steps of the tag self-test in order",
         "# Flip positions count code-word bits from the check bits up; - flips nothing.",
     ]
     print("selftest_patterns: journal code")
@@ -112,8 +135,11 @@ def main():
                      W_VALID + 1, AW_VALID - 1) + REQUEST_VALIDS:
         lines.append(request_line(0xFFFFFFFF & ~valid, position))
 
+    print("selftest_patterns: tag code")
+    lines += tag_lines()
+
     target.write_text("\n".join(lines) + "\n")
-    print(f"selftest_patterns: wrote {len(lines) - 6} patterns to {target.relative_to(root)}")
+    print(f"selftest_patterns: wrote {len(lines) - 7} patterns to {target.relative_to(root)}")
     return 0
 
 

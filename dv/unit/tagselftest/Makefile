@@ -1,0 +1,25 @@
+# Tag checker self-test unit test
+
+SHELL := /bin/bash
+
+ROOT   ?= $(abspath ../../..)
+BUILD  ?= $(ROOT)/build/unit/tagselftest
+DEPTHS ?= 128 32
+
+# The restore record's abort field matches a C++ name, which Verilator renames safely
+VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
+
+.PHONY: test
+test: $(addprefix run-,$(DEPTHS))
+
+run-%:
+	@echo "tagselftest: building with JournalDepth=$*"
+	@mkdir -p $(BUILD)/depth$*
+	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/tagselftest/tb.f \
+	  --top-module srr_tag_selftest_tb -GJournalDepth=$* -Mdir $(BUILD)/depth$* \
+	  -o srr_tag_selftest_tb >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/depth$* -f Vsrr_tag_selftest_tb.mk >/dev/null
+	@echo "tagselftest: running JournalDepth=$*"
+	set -o pipefail; $(BUILD)/depth$*/srr_tag_selftest_tb \
+	  +patterns=$(ROOT)/dv/tests/cases/selftest_patterns.txt | tee $(BUILD)/depth$*/run.log
+	grep -q "tagselftest: PASS" $(BUILD)/depth$*/run.log
