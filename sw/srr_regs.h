@@ -34,6 +34,8 @@
 #define SRR_ST_C_RESULT_OFFSET(k)    (0x160u + 4u * (k))
 #define SRR_ST_CMP_RESULT_OFFSET     0x180u
 #define SRR_ST_REQ_RESULT_OFFSET     0x184u
+#define SRR_ST_TAG_COMMAND_OFFSET    0x188u
+#define SRR_ST_TAG_STATUS_OFFSET     0x18Cu
 #define SRR_CNT_COMMIT_OFFSET(ctx)   (0x200u + 4u * (ctx))
 #define SRR_CNT_VP_OFFSET(trigger)   (0x210u + 4u * (trigger))
 #define SRR_CNT_RB_OFFSET(cause)     (0x240u + 4u * (cause))
@@ -163,6 +165,17 @@
 #define SRR_ECC_CLEAN      0u
 #define SRR_ECC_CORRECTED  1u
 #define SRR_ECC_DOUBLE     2u
+
+/* Tag checker self-test, ST_TAG_COMMAND and ST_TAG_STATUS */
+#define SRR_ST_TAG_START          (1u << 0)
+#define SRR_ST_TAG_BUSY           (1u << 0)
+#define SRR_ST_TAG_DONE           (1u << 1)
+#define SRR_ST_TAG_FAIL           (1u << 2)
+#define SRR_ST_TAG_FIRST_SHIFT    8u
+#define SRR_ST_TAG_FIRST_MASK     0x7Fu
+#define SRR_ST_TAG_COUNT_SHIFT    16u
+#define SRR_ST_TAG_COUNT_MASK     0xFFu
+#define SRR_ST_TAG_STEPS          49u
 
 /* Self-test result slots */
 #define SRR_ST_J_SLOT_FORWARD_BANK0  0u

@@ -48,6 +48,8 @@ package srr_tb_pkg;
   localparam logic [11:0] RegStCResult0 = 12'h160;
   localparam logic [11:0] RegStCmpResult = 12'h180;
   localparam logic [11:0] RegStReqResult = 12'h184;
+  localparam logic [11:0] RegStTagCommand = 12'h188;
+  localparam logic [11:0] RegStTagStatus = 12'h18C;
   localparam logic [11:0] RegCntCommit0 = 12'h200;
   localparam logic [11:0] RegCntCommit1 = 12'h204;
   localparam logic [11:0] RegCntVp0 = 12'h210;

@@ -55,6 +55,8 @@ int main(void)
   }
   reg(SRR_ST_CMP_RESULT_OFFSET, "ST_CMP_RESULT");
   reg(SRR_ST_REQ_RESULT_OFFSET, "ST_REQ_RESULT");
+  reg(SRR_ST_TAG_COMMAND_OFFSET, "ST_TAG_COMMAND");
+  reg(SRR_ST_TAG_STATUS_OFFSET, "ST_TAG_STATUS");
   for (index = 0; index < 2u; index++) {
     reg(SRR_CNT_COMMIT_OFFSET(index), "CNT_COMMIT");
   }

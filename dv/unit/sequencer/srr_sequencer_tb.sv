@@ -131,6 +131,8 @@ module srr_sequencer_tb;
       .checkpoint_apb_st_i    ('0),
       .commit_apb_mismatch_i  (1'b0),
       .lockstep_apb_mismatch_i(1'b0),
+      .apb_journal_tag_start_o(),
+      .journal_apb_tag_st_i   ('0),
       .irq_o                  (irq)
   );
 
