@@ -19,9 +19,21 @@ INSTANCES = {"journal_verdict_o": 6, "checkpoint_verdict_o": 4, "compare_mismatc
 NUM_JOURNAL, NUM_CHECKPOINT = 1, 1
 JOURNAL = (67, 8)
 CHECKPOINT = (32, 7)
+TAG = (35, 7)
+WORD_ADDR_BITS = 30
 RECORD_BITS = 204
 REQUEST_BITS = 156
 TARGET = 95.0
+
+# Tag checkers: the netlist holds one entry's checker, which gets the same steps in every entry and
+# counts once per entry, and the reduction over all entries, simulated through a whole run in
+# lockstep. The reduction's netlist holds one word-address bit, whose cone is simulated with the
+# addresses of each bit in turn, so its faults count once per bit. An entry that the run has not
+# reached yet is taken to hold a zero word address, and one already tested the fields of the last
+# step.
+JOURNAL_DEPTH = 128
+TAG_GROUPS = {"tag_entry_error_o": JOURNAL_DEPTH, "tag_reduction_valid": 1,
+              "tag_reduction_address": 1}
 
 
 def encode(info, code):
@@ -43,12 +55,14 @@ def flips(fields):
 
 
 def read_patterns(path):
-    """Input words after each line; a line changes only its own checker's inputs."""
+    """Input words after each line, a line changing only its own checker's inputs, and the tag
+    steps as written fields and stored check bits."""
     state = {"journal": 0, "journal_info": 0, "checkpoint": 0, "checkpoint_data": 0,
              "leader": 0, "follower": 0, "request_leader": 0, "request_follower": 0}
     state["journal"] = encode(0, JOURNAL)
     state["checkpoint"] = encode(0, CHECKPOINT)
     vectors = []
+    tags = []
     for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         fields = text.split("#")[0].split()
         if not fields:
@@ -72,10 +86,16 @@ def read_patterns(path):
                          for bit in range(REQUEST_BITS + 2))
             state["request_leader"] = record
             state["request_follower"] = record ^ flips(fields[2:3])
+        elif kind == "tag" and len(fields) == 4:
+            word = encode(int(fields[1], 16), TAG) ^ flips(fields[2:4])
+            tags.append((word >> TAG[1], word & ((1 << TAG[1]) - 1)))
+            continue
         else:
             raise SystemExit(f"selftest_coverage: {path}:{number}: cannot parse '{text}'")
         vectors.append(dict(state))
-    return vectors
+    if not tags:
+        raise SystemExit(f"selftest_coverage: {path} has no tag steps")
+    return vectors, tags
 
 
 def flatten(locs):
@@ -92,11 +112,144 @@ def assign(circuit, patterns, name, values, width):
             patterns[loc, index] = logic.ONE if (value >> bit) & 1 else logic.ZERO
 
 
-def main():
-    netlist, pattern_file = sys.argv[1:3]
+def tag_encode(info):
+    return encode(info, TAG) & ((1 << TAG[1]) - 1)
+
+
+def pack(values):
+    """Bit-parallel bytes of a list of 0 and 1, as the simulator stores a line."""
+    return np.packbits(np.array(values, dtype=np.uint8), bitorder="little")
+
+
+def out_rows(circuit, sim, name):
+    """Rows of sim.c that hold each bit of one output port, bit 0 first."""
+    row_of = {int(s): index for index, s in enumerate(sim.poppo_s_locs)}
+    return [sim.poppo_c_locs[row_of[loc]] for loc in flatten(circuit.s_locs(name))]
+
+
+def simulate_faults(circuit, sim, lines, judge, label):
+    """Count the stuck-at faults of each line whose run ends with a wrong verdict."""
+    if judge(sim, -1, 2):
+        raise SystemExit(f"selftest_coverage: {label}: the fault-free netlist fails its own run")
+    detected = 0
+    for count, line in enumerate(lines, 1):
+        for model in (0, 1):
+            detected += int(judge(sim, line.index, model))
+        if count % 2000 == 0:
+            print(f"selftest_coverage: {label}: {count} of {len(lines)} lines simulated")
+    return detected
+
+
+def tag_coverage(netlist, tags):
+    """Detected and total stuck-at faults of the tag checker and of the reduction."""
     print(f"selftest_coverage: loading {netlist}")
     circuit = verilog.load(netlist)
-    vectors = read_patterns(pattern_file)
+    steps = len(tags) + 1
+    print(f"selftest_coverage: {len(tags)} tag steps and a clear per entry, {JOURNAL_DEPTH} entries")
+
+    # Entry checker: the listed tags, then the cleared entry still holding the last one
+    fields = [info for info, _ in tags] + [tags[-1][0]]
+    checks = [check for _, check in tags] + [tags[-1][1]]
+    written = [1] * len(tags) + [0]
+    expected = [int(w and tag_encode(i) != c) for i, c, w in zip(fields, checks, written)]
+    sim = LogicSim2V(circuit, sims=steps)
+    patterns = sim.allocate()
+    assign(circuit, patterns, "entry_word_addr_i", [i >> 5 for i in fields], WORD_ADDR_BITS)
+    assign(circuit, patterns, "entry_mask_i", [(i >> 1) & 0xF for i in fields], 4)
+    assign(circuit, patterns, "entry_device_i", [i & 1 for i in fields], 1)
+    assign(circuit, patterns, "entry_check_i", checks, TAG[1])
+    assign(circuit, patterns, "entry_written_i", written, 1)
+    sim.s_assign[sim.pippi_s_locs] = patterns[sim.pippi_s_locs]
+    sim.s_to_c()
+    entry_rows = out_rows(circuit, sim, "entry_error_o")
+    entry_expected = pack(expected)
+
+    def judge_entry(s, fault_line, model):
+        s.c_prop(fault_line=fault_line, fault_model=model)
+        return bool(np.any(s.c[entry_rows[0], 0] != entry_expected))
+
+    # The reduction sees entry e fail exactly where its checker should, in lockstep
+    vectors = [(entry, step) for entry in range(JOURNAL_DEPTH) for step in range(steps)]
+    reduce_sim = LogicSim2V(circuit, sims=len(vectors))
+    reduce_patterns = reduce_sim.allocate()
+    assign(circuit, reduce_patterns, "check_error_i", [expected[s] << e for e, s in vectors],
+           JOURNAL_DEPTH)
+    last_addr = fields[-1] >> 5
+    open_rows = out_rows(circuit, reduce_sim, "check_open_error_o")
+    validated_rows = out_rows(circuit, reduce_sim, "check_validated_error_o")
+    addr_rows = out_rows(circuit, reduce_sim, "check_word_addr_o")
+    error_vector = pack([expected[s] for _, s in vectors])
+
+    def load_address_bit(bit):
+        """Word-address bit of every entry in every vector, and the bit the report must carry."""
+        def entry_bits(entry, step):
+            words = [last_addr] * entry + [fields[step] >> 5]
+            return sum(((word >> bit) & 1) << slot for slot, word in enumerate(words))
+        assign(circuit, reduce_patterns, "word_addr_i", [entry_bits(e, s) for e, s in vectors],
+               JOURNAL_DEPTH)
+        reduce_sim.s_assign[reduce_sim.pippi_s_locs] = reduce_patterns[reduce_sim.pippi_s_locs]
+        reduce_sim.s_to_c()
+        return pack([((fields[s] >> 5) >> bit) & 1 if expected[s] else 0 for _, s in vectors])
+
+    def judge_reduction(s, fault_line, model):
+        s.c_prop(fault_line=fault_line, fault_model=model)
+        c = s.c[:, 0]
+        ring_open = [c[row] for row in open_rows]
+        seen = ring_open[0] | ring_open[1]
+        seen_bit = (c[addr_rows[0]] & ring_open[0]) | (c[addr_rows[1]] & ring_open[1])
+        wrong = (seen ^ error_vector) | c[validated_rows[0]] | c[validated_rows[1]]
+        wrong |= (seen_bit ^ address_expected) & error_vector
+        return bool(np.any(wrong))
+
+    # Sort the lines by the outputs they reach
+    group_of = {}
+    for name, group in (("entry_error_o", "tag_entry_error_o"),
+                        ("check_open_error_o", "tag_reduction_valid"),
+                        ("check_validated_error_o", "tag_reduction_valid"),
+                        ("check_word_addr_o", "tag_reduction_address")):
+        ports = [circuit.io_nodes[loc] for loc in flatten(circuit.io_locs(name))]
+        for node in circuit.fanin(ports):
+            group_of.setdefault(node.index, group)
+    lines = {group: [] for group in TAG_GROUPS}
+    for line in circuit.lines:
+        if line is None:
+            continue
+        group = group_of.get(line.reader.index)
+        if group is None:
+            raise SystemExit(f"selftest_coverage: line {line} reaches no tag output")
+        lines[group].append(line)
+    print(f"selftest_coverage: {len(circuit.cells)} cells in the tag netlist, "
+          f"{2 * len(lines['tag_entry_error_o'])} faults in the entry checker, "
+          f"{2 * len(lines['tag_reduction_valid'])} in the error reduction and "
+          f"{2 * len(lines['tag_reduction_address'])} in each of {WORD_ADDR_BITS} address-bit "
+          f"cones, {len(vectors)} reduction vectors")
+
+    results = {"tag_entry_error_o": (
+        simulate_faults(circuit, sim, lines["tag_entry_error_o"], judge_entry, "tag entry"),
+        2 * len(lines["tag_entry_error_o"]))}
+    address_found = 0
+    for bit in range(WORD_ADDR_BITS):
+        address_expected = load_address_bit(bit)
+        if bit == 0:
+            results["tag_reduction_valid"] = (
+                simulate_faults(circuit, reduce_sim, lines["tag_reduction_valid"],
+                                judge_reduction, "tag error reduction"),
+                2 * len(lines["tag_reduction_valid"]))
+        found = simulate_faults(circuit, reduce_sim, lines["tag_reduction_address"],
+                                judge_reduction, f"tag address bit {bit}")
+        print(f"selftest_coverage: tag address bit {bit}: {found} of "
+              f"{2 * len(lines['tag_reduction_address'])} detected")
+        address_found += found
+    results["tag_reduction_address"] = (address_found,
+                                        2 * len(lines["tag_reduction_address"]) * WORD_ADDR_BITS)
+    return results
+
+
+def main():
+    netlist, tag_netlist, pattern_file = sys.argv[1:4]
+    print(f"selftest_coverage: loading {netlist}")
+    circuit = verilog.load(netlist)
+    vectors, tags = read_patterns(pattern_file)
     print(f"selftest_coverage: {len(vectors)} patterns from {pattern_file}")
 
     # The stream layout puts the checkpoint check bits above the data
@@ -155,12 +308,20 @@ def main():
         if count % 1000 == 0:
             print(f"selftest_coverage: {count} of {len(lines)} lines simulated")
 
+    # Tag checkers and their reduction
+    for name, (tag_detected, tag_faults) in tag_coverage(tag_netlist, tags).items():
+        detected[name] = tag_detected
+        faults[name] = tag_faults
+    instances = dict(INSTANCES, **TAG_GROUPS)
+
     # Weight each checker by its instances in the block
-    for name in INSTANCES:
+    for name in instances:
+        count = (f"{WORD_ADDR_BITS} address-bit cones" if name == "tag_reduction_address"
+                 else f"{instances[name]} instances")
         print(f"selftest_coverage: {name}: {detected[name]} of {faults[name]} detected, "
-              f"{100.0 * detected[name] / faults[name]:.2f}%, {INSTANCES[name]} instances")
-    total = sum(faults[name] * INSTANCES[name] for name in INSTANCES)
-    found = sum(detected[name] * INSTANCES[name] for name in INSTANCES)
+              f"{100.0 * detected[name] / faults[name]:.2f}%, {count}")
+    total = sum(faults[name] * instances[name] for name in instances)
+    found = sum(detected[name] * instances[name] for name in instances)
     coverage = 100.0 * found / total
     print(f"selftest_coverage: {found} of {total} stuck-at faults detected, {coverage:.2f}%")
     print(f"selftest_coverage: target {TARGET:.0f}%, "
