@@ -75,10 +75,11 @@ Units
        the aligned records and checks each store commit against an 8-entry pending-store queue.
    * - Store journal
      - ``srr_journal.sv``, ``srr_journal_tags.sv``, ``srr_journal_ring.sv``,
-       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``, ``srr_journal_repair.sv``
+       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``, ``srr_journal_repair.sv``,
+       ``srr_tag_selftest.sv``
      - 128 tag entries in flops, two data banks, the request pipeline with its two-stage match,
        the in-flight store table, ring pointers, flash validate and discard, tag check and tag
-       repair, the state cross-check and the bank arbiters.
+       repair, the state cross-check, the bank arbiters and the tag checker self-test.
    * - Load forwarding
      - ``srr_forward.sv``, ``srr_forward_select.sv``, ``srr_forward_bank.sv``,
        ``srr_forward_memory.sv``
@@ -722,12 +723,111 @@ A result is readable 4 cycles after the write that set its pattern: pattern regi
 register, decoder register, result register. Each site masks its error report while self-test is
 on, so no verdict reaches the sequencer.
 
+Tag checkers
+~~~~~~~~~~~~
+
+The tag checker of every entry reads its own flops only, and a multiplexer in front of each of
+the 128 checkers would cost more than the checkers. ``srr_tag_selftest`` in ``srr_journal``
+therefore tests them through the paths they serve. It writes tags into one entry after the other
+through the landing path of the tag array, and takes the verdict from the journal's registered
+error report, which the per-bank OR trees and the word-address reduction of a real tag error
+feed. Its hooks are small and sit outside the entries:
+
+* a multiplexer on the landing fields and slot of ``srr_journal_tags``, ahead of the shared
+  encoder,
+* 7 XOR gates after that encoder, which flip check bits of a self-test tag and are 0 otherwise,
+* the tag array's clear input, which the sequencer pulses to clear the entry it has tested,
+* the state cross-check, which ignores the written flag of a self-test entry while a run is busy,
+* the journal's error output to the sequencer, which is held at 0 while CTRL.SELFTEST is 1 or a
+  run is busy.
+
+The sequencer is a pipeline with no wait state. In each cycle the issue stage picks the next
+step of the current entry and registers the write or the clear (write stage). The tag lands at
+the end of that cycle, the entry's checker and the reduction see it in the next cycle (check
+stage), the error stage registers the report, and the report stage compares it with the step's
+expectation. The judge stage adds the outcome to the entry and, at the entry's clear step, to the
+count, the first failing entry and the fail flag. A run issues 49 steps per entry, so it takes
+49 × JournalDepth cycles of issue and 4 cycles to drain the pipeline. It has 143 flops, 35
+of them for the written fields.
+
+.. list-table:: Steps of each entry
+   :header-rows: 1
+   :widths: 12 34 34 20
+
+   * - Step
+     - Fields before the flips (info bits 34:0)
+     - Flipped tag bits
+     - Expected report
+   * - 0
+     - zeros
+     - none
+     - none
+   * - 1 to 35
+     - a one at info bit step - 1
+     - none
+     - none
+   * - 36
+     - ones
+     - none
+     - none
+   * - 37 to 43
+     - ones for even k, zeros for odd k, k = step - 37
+     - check bit k
+     - tag error
+   * - 44
+     - ones
+     - info bit 34
+     - tag error
+   * - 45
+     - zeros
+     - info bits 0 and 17
+     - tag error
+   * - 46
+     - 0x5_5555_5555
+     - check bits 0 and 6
+     - tag error
+   * - 47
+     - 0x2_AAAA_AAAA
+     - info bit 5 and check bit 3
+     - tag error
+   * - 48
+     - the entry is cleared
+     - none
+     - none
+
+A tag error must carry the word address that the entry holds, the flipped bits included, and
+cause 7 in open data, and no ring may report a validated tag error. The clean steps make every
+node of each syndrome tree take both values while every syndrome bit is 0, so a stuck node of any
+tree turns the check output to 1. The single check-bit flips set one syndrome bit alone, which
+exposes a stuck-at-0 in the OR of the syndrome bits. The clear after a flipped tag exposes a check
+output that ignores the written flag, and the error steps with an all-zero and an all-one word
+address drive every input of the address reduction both ways. The steps are listed as ``tag``
+lines in ``dv/tests/cases/selftest_patterns.txt``, and ``make unit-tagselftest`` checks that
+every entry receives exactly those tags in that order.
+
+The validated half of the reduction sees only 0 on its validated inputs during a run, because a
+self-test tag is written open, so its stuck-at-0 faults are not detected. Writing validated tags
+would start tag repairs, which read the SRAM.
+
+Fault simulation
+~~~~~~~~~~~~~~~~
+
 ``make selftest-coverage`` synthesizes one journal decoder, one checkpoint decoder and the two
 comparators with the result compare (``dv/fault/srr_fault_checkers.sv``) to simple gates with
 Yosys and fault-simulates the pattern list with kyupy. Every instance of a code gets the same word
 and is the same netlist, so each fault of the single instance counts once per instance (6
 journal, 4 checkpoint, 1 commit comparator, 1 request compare). The multiplexers, the encoders
 and the result registers are not in the fault list.
+
+A second netlist (``dv/fault/srr_fault_tag_checks.sv``) holds one tag checker and the tag error
+reduction over 128 entries with its lockstep and split outputs. Every entry receives the same 49
+steps, so the faults of the one checker are simulated under those steps and count 128 times. A
+fault counts as detected when the checker's output differs from the expected report in one
+step. The reduction is simulated through a whole run in lockstep, 6,272 vectors in which entry e
+reports what its checker should, the entries before it hold the fields of step 47 and those after
+it a zero word address. A fault of the reduction counts as detected when the report stage would
+find a wrong verdict in one vector. The file restates the reduction of ``srr_journal_tags.sv``,
+which has no module of its own, so a change there must be made in both files.
 
 Budgets
 -------

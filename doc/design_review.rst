@@ -492,12 +492,20 @@ Findings
        95%. Left out, a stuck-at-0 error output disables the tag check of its entry with nothing to
        show it at startup.
      - Medium
-     - Not fixed, and listed in the README known issues. The design change would be this: with the
-       journal empty in self-test, write a pattern into every tag entry through the tag write path
-       with up to two chosen positions flipped, and capture the AND and the OR of the 128 tag-error
-       flags in a result register. Add one tag checker to ``make selftest-coverage``, counted once
-       per entry, and mask the tag reports while self-test is on.
-     - No test yet. ``make selftest-coverage`` has no tag checker in its fault list.
+     - Fixed with a tag self-test run (ST_TAG_COMMAND, ST_TAG_STATUS) instead of the AND and OR
+       of the flags first proposed, so that every verdict passes through the reduction and the
+       address path of a real tag error and the failing entry is named. With the journal empty in self-test, ``srr_tag_selftest`` writes 48 tags
+       into one entry after the other through the tag write path, 11 of them with one or two
+       flipped bits, reads each verdict from the journal's tag error report with its word
+       address, and clears the entry. Software reads the fail flag, the count and the first
+       failing entry. Journal reports are masked while self-test is on. The validated half of
+       the reduction is not exercised, because a validated tag would start a repair.
+     - ``make unit-tagselftest`` at depths 128 and 32: a clean run in both modes, one entry's
+       check output forced to 0 (reported as that entry), forced to 1 (every entry fails), its
+       syndrome tree forced to 0 and the open-error reduction forced to 0, with the run length
+       and the listed tags checked. ``make selftest-coverage``: 98.37% of the faults of the tag
+       checker, counted for 128 entries, 65.33% of the tag error reduction and 95.69% of its
+       word-address cones, 96.80% over all checkers.
 
 Runs
 ----
@@ -535,6 +543,14 @@ The results in the table come from these runs.
    * - ``make unit-regmap``
      - Pass. Every offset of the register block answers without PSLVERR exactly when the C
        header names it.
+   * - ``make unit-tagselftest``
+     - Pass at depths 128 and 32, 8 runs each, 6,276 busy cycles at 128 entries and 1,572 at 32
+       from the start pulse.
+   * - ``make selftest-coverage``
+     - 187,335 of 193,522 stuck-at faults detected (96.80%): journal decoders 97.72%, checkpoint
+       decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, tag checker 98.37%
+       (counted for 128 entries), tag error reduction 65.33%, word-address cones of the
+       reduction 95.69%. It ran for 10 minutes 20 seconds on a shared machine.
    * - ``make top-test``
      - All 48 runs pass, with no known failure listed. The worst recovery over these runs is 24
        cycles from the error flag to the last restart (``make recovery``).

@@ -41,7 +41,9 @@ point.
   happens once.
 - Checker self-test: the injection registers drive every Hsiao decoder, the commit comparator and
   the lockstep AXI request compare through the checkers' own input paths, and the results are
-  captured for software.
+  captured for software. A tag self-test run writes 48 tags into every journal entry through the
+  tag write path and reports the entries whose tag checker or error reduction gave a wrong
+  verdict.
 - APB4 register block with a C header (`sw/srr_regs.h`).
 
 The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
@@ -74,7 +76,7 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
 | `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
-| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator and the AXI request compare, and kyupy stuck-at simulation of the self-test pattern list (outside CI) |
+| `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator, the AXI request compare, a journal tag checker and the tag error reduction, and kyupy stuck-at simulation of the self-test pattern list and the tag self-test steps (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
 
 `.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and elaboration clean,
@@ -105,7 +107,7 @@ of every program run.
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 18,750 counted upsets (15 of the 16 shards ran to the end; shard 14 stopped on an assertion after 1,226): 7,166 corrected, 5,289 rolled back, 6,295 escalated, 0 masked, 0 missed, and 6,183 more upsets dead and not counted. 13 shards fail their own checks (see the known issues) | no, 18,750 of 20,000 counted | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | 28 min 49 s wall, 104 min CPU, on 8 cores shared with a `.ci/run` | | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.84% (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%) | yes | `make selftest-coverage` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 96.80%, 187,335 of 193,522 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.37%, tag error reduction 65.33%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 98.2% of lines (2,608 of 2,655), 97.1% of branches (1,869 of 1,924); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
@@ -181,8 +183,10 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Later design changes | reviewed on paper only | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) have not had one |
-| Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
+| Later design changes | reviewed on paper only | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) and the tag self-test that answers R25 have not had one |
+| Validated half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, so the OR of validated tag errors that holds a ring's requests sees no error during the run. Its stuck-at-0 faults are not detected, and neither is a stuck repair request of an entry. `make selftest-coverage` counts them as undetected |
+| Tag fault model restates the reduction | weakness found by reasoning | `dv/fault/srr_fault_tag_checks.sv` restates the per-bank reduction of `srr_journal_tags.sv`, which has no module of its own. Nothing checks that the two stay equal, so a change to the reduction must be made in both files |
+| Tag self-test at the top level and in synthesis | not run | The top-level test of the tag self-test registers is written separately from the specification and is not part of this landing. `make synth` has not been run since the tag self-test was added, so its cells and the timing of the landing multiplexer and the check-bit XOR ahead of the tag flops are not measured |
 | Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
 | `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
