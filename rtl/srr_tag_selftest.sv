@@ -37,7 +37,7 @@ module srr_tag_selftest
   typedef logic [TagInfoWidth-1:0] tag_info_t;
   typedef logic [TagCheckWidth-1:0] tag_check_t;
 
-  // Verdict pipeline entry
+  // Step on its way to a verdict
   typedef struct packed {
     logic      valid;
     step_t     step;
@@ -220,7 +220,7 @@ module srr_tag_selftest
   assign busy_o   = busy_q;
   assign status_o = '{count: count_q, first: first_q, fail: fail_q, done: done_q, busy: busy_q};
 
-  // Written fields of each step: zeros, a walking one, ones, then the flipped tags
+  // Give the written fields of each step: zeros, a walking one, ones, then the flipped tags
   function automatic tag_info_t pattern_info(step_t step);
     int unsigned index;
     index = int'(step);
@@ -245,8 +245,8 @@ module srr_tag_selftest
     return '0;
   endfunction
 
-  // Check bits to flip after the encoder, which encodes the written fields. A flipped field bit
-  // therefore shows as its column.
+  // Give the check bits to flip after the encoder, which encodes the written fields. A flipped
+  // field bit therefore shows as its column.
   function automatic tag_check_t pattern_check_flip(step_t step);
     int unsigned index;
     index = int'(step);
@@ -269,6 +269,7 @@ module srr_tag_selftest
     return '0;
   endfunction
 
+  // Expect a tag error on the flipped tags only
   function automatic logic pattern_error(step_t step);
     return int'(step) >= CheckFlipFirst && int'(step) < NumPatterns;
   endfunction
