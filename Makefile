@@ -142,7 +142,7 @@ selftest-coverage: fault-tools
 	@echo "fault: stuck-at simulation of the self-test patterns with kyupy"
 	set -o pipefail; $(FAULT_VENV)/bin/python dv/fault/selftest_coverage.py \
 	  $(BUILD)/fault/checkers.v $(BUILD)/fault/tags.v dv/tests/cases/selftest_patterns.txt \
-	  | tee $(BUILD)/fault/coverage.log
+	  dv/tests/cases/tag_selftest_steps.txt | tee $(BUILD)/fault/coverage.log
 
 # Synthesis and layout (outside CI)
 synth:

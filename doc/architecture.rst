@@ -801,9 +801,9 @@ node of each syndrome tree take both values while every syndrome bit is 0, so a 
 tree turns the check output to 1. The single check-bit flips set one syndrome bit alone, which
 exposes a stuck-at-0 in the OR of the syndrome bits. The clear after a flipped tag exposes a check
 output that ignores the written flag, and the error steps with an all-zero and an all-one word
-address drive every input of the address reduction both ways. The steps are listed as ``tag``
-lines in ``dv/tests/cases/selftest_patterns.txt``, and ``make unit-tagselftest`` checks that
-every entry receives exactly those tags in that order.
+address drive every input of the address reduction both ways. The steps are listed in
+``dv/tests/cases/tag_selftest_steps.txt``, which ``scripts/selftest_patterns.py`` writes, and
+``make unit-tagselftest`` checks that every entry receives exactly those tags in that order.
 
 The validated half of the reduction sees only 0 on its validated inputs during a run, because a
 self-test tag is written open, so its stuck-at-0 faults are not detected. Writing validated tags

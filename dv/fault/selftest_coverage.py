@@ -55,14 +55,12 @@ def flips(fields):
 
 
 def read_patterns(path):
-    """Input words after each line, a line changing only its own checker's inputs, and the tag
-    steps as written fields and stored check bits."""
+    """Input words after each line; a line changes only its own checker's inputs."""
     state = {"journal": 0, "journal_info": 0, "checkpoint": 0, "checkpoint_data": 0,
              "leader": 0, "follower": 0, "request_leader": 0, "request_follower": 0}
     state["journal"] = encode(0, JOURNAL)
     state["checkpoint"] = encode(0, CHECKPOINT)
     vectors = []
-    tags = []
     for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         fields = text.split("#")[0].split()
         if not fields:
@@ -86,16 +84,26 @@ def read_patterns(path):
                          for bit in range(REQUEST_BITS + 2))
             state["request_leader"] = record
             state["request_follower"] = record ^ flips(fields[2:3])
-        elif kind == "tag" and len(fields) == 4:
-            word = encode(int(fields[1], 16), TAG) ^ flips(fields[2:4])
-            tags.append((word >> TAG[1], word & ((1 << TAG[1]) - 1)))
-            continue
         else:
             raise SystemExit(f"selftest_coverage: {path}:{number}: cannot parse '{text}'")
         vectors.append(dict(state))
+    return vectors
+
+
+def read_tag_steps(path):
+    """Written fields and stored check bits of each step of the tag self-test."""
+    tags = []
+    for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        fields = text.split("#")[0].split()
+        if not fields:
+            continue
+        if fields[0] != "tag" or len(fields) != 4:
+            raise SystemExit(f"selftest_coverage: {path}:{number}: cannot parse '{text}'")
+        word = encode(int(fields[1], 16), TAG) ^ flips(fields[2:4])
+        tags.append((word >> TAG[1], word & ((1 << TAG[1]) - 1)))
     if not tags:
         raise SystemExit(f"selftest_coverage: {path} has no tag steps")
-    return vectors, tags
+    return tags
 
 
 def flatten(locs):
@@ -246,10 +254,11 @@ def tag_coverage(netlist, tags):
 
 
 def main():
-    netlist, tag_netlist, pattern_file = sys.argv[1:4]
+    netlist, tag_netlist, pattern_file, step_file = sys.argv[1:5]
     print(f"selftest_coverage: loading {netlist}")
     circuit = verilog.load(netlist)
-    vectors, tags = read_patterns(pattern_file)
+    vectors = read_patterns(pattern_file)
+    tags = read_tag_steps(step_file)
     print(f"selftest_coverage: {len(vectors)} patterns from {pattern_file}")
 
     # The stream layout puts the checkpoint check bits above the data

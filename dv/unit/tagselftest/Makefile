@@ -21,5 +21,5 @@ run-%:
 	+$(MAKE) -s --no-print-directory -C $(BUILD)/depth$* -f Vsrr_tag_selftest_tb.mk >/dev/null
 	@echo "tagselftest: running JournalDepth=$*"
 	set -o pipefail; $(BUILD)/depth$*/srr_tag_selftest_tb \
-	  +patterns=$(ROOT)/dv/tests/cases/selftest_patterns.txt | tee $(BUILD)/depth$*/run.log
+	  +steps=$(ROOT)/dv/tests/cases/tag_selftest_steps.txt | tee $(BUILD)/depth$*/run.log
 	grep -q "tagselftest: PASS" $(BUILD)/depth$*/run.log

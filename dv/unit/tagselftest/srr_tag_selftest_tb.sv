@@ -100,7 +100,7 @@ module srr_tag_selftest_tb;
       .journal_apb_tag_status_o         (status)
   );
 
-  // Tags of the pattern list: written fields and stored check bits
+  // Tags of the step list: written fields and stored check bits
   tag_info_t pattern_info[NumPatterns];
   srr_tag_check_t pattern_check[NumPatterns];
   int unsigned failures;
@@ -126,7 +126,7 @@ module srr_tag_selftest_tb;
     end
   endfunction
 
-  // Read the tag lines of the pattern list
+  // Read the tag lines of the step list
   task automatic read_patterns();
     string path;
     string line;
@@ -139,8 +139,8 @@ module srr_tag_selftest_tb;
     tag_info_t info;
     srr_tag_check_t check;
 
-    if (!$value$plusargs("patterns=%s", path)) begin
-      $fatal(1, "tagselftest: no +patterns= list given");
+    if (!$value$plusargs("steps=%s", path)) begin
+      $fatal(1, "tagselftest: no +steps= list given");
     end
     handle = $fopen(path, "r");
     if (handle == 0) begin
