@@ -550,7 +550,7 @@ The results in the table come from these runs.
      - 187,335 of 193,522 stuck-at faults detected (96.80%): journal decoders 97.72%, checkpoint
        decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, tag checker 98.37%
        (counted for 128 entries), tag error reduction 65.33%, word-address cones of the
-       reduction 95.69%. It ran for 10 minutes 20 seconds on a shared machine.
+       reduction 95.69%. The last run took 8 minutes 50 seconds on a shared machine.
    * - ``make top-test``
      - All 48 runs pass, with no known failure listed. The worst recovery over these runs is 24
        cycles from the error flag to the last restart (``make recovery``).
