@@ -288,12 +288,14 @@ a repair write-back. Every written tag is checked in every cycle by its own enco
 is compared with the stored check bits, so no correcting decoder sits in any entry. The check of
 an entry is an XOR of 16 inputs per check bit followed by a 7-input OR, and feeds the per-bank OR
 trees of the error reports. The report of an open entry is registered in the journal's error
-stage, while the repair request of a validated entry holds the ring's requests in the same cycle.
+stage. A check error in any entry of a ring holds the ring's requests in the same cycle, since the
+address compare and the lane selection would use the flipped tag. For an open entry the hold
+lasts until the rollback discards it, and the held requests are squashed by that rollback.
 
 A check error in an open entry is reported as an error in open data in each cycle until the
-rollback discards the entry. A check error in a validated entry starts a repair in
-``srr_journal_repair.sv``, one entry at a time, the lowest slot first. R below is the first cycle
-in which the flipped tag is visible.
+rollback discards the entry. A check error in a validated entry, or in an entry of the closing
+epoch (see `Validation points`_), starts a repair in ``srr_journal_repair.sv``, one entry at a
+time, the lowest slot first. R below is the first cycle in which the flipped tag is visible.
 
 .. list-table:: Tag repair
    :header-rows: 1
@@ -321,10 +323,17 @@ in which the flipped tag is visible.
        data and reaches the sequencer in R+5: corrected with the repaired address, which is
        logged and counted, or uncorrectable with the flopped address, which escalates.
 
+An entry of the closing epoch can still take a landing store during its repair. The repair read
+goes ahead of the insert write on the entry's bank, so such a store lands either by the end of R,
+before the read, or in R+2 or later, after it. A landing before the read is decoded with the
+entry. A landing after the read has written new fields and check bits that the older word's
+decode must not overwrite, so the repair then writes nothing back and reports the outcome of its
+decode as usual.
+
 A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
 only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
-free per ring is pending. Because a repaired entry stays validated and written until its
-write-back, the entry cannot be freed and reallocated under it. Assertions in
+free per ring is pending. Because a repaired entry stays written, and validated or in the
+closing epoch, until its write-back, the entry cannot be freed and reallocated under it. Assertions in
 ``srr_journal_checker.sv`` check this (``a_repair_keeps_allocation``,
 ``a_repair_writes_own_allocation``), together with the held frees, lookups and intake. Reads that
 forwarding or the drain already had in flight use the flopped fields too, and their decoders
@@ -353,8 +362,8 @@ loads per core in its load table.
    * - L+1
      - The read requests are presented to the banks, one per bank per cycle.
    * - L+3
-     - The code word arrives and is decoded. An error is classed by the entry's validated bit at
-       the grant.
+     - The code word arrives and is decoded. An error is classed as validated when the entry's
+       validated bit was set at the grant, or its ring's validate was pending then.
    * - L+4
      - The corrected word is registered and merged into the load's word. A complete load
        answers.
@@ -529,14 +538,24 @@ the intake must still be returned, or the ring never counts as empty and a devic
 context waits forever. The close waits only on the landing of decided stores, which takes 1 to 2
 cycles with the bank free.
 
-An ECC or tag parity error found in a closing entry during this window is reported as an error in
-open data, because the entry is not yet validated, and it starts a rollback that discards only
-the next epoch. This is safe: the journal applies neither the discard nor the pipeline drops while
-the validate is pending, and once it is no longer pending every closing store has landed and is
-validated, so no closing data is lost. The error is then found again in validated data, where a
-single error is corrected on read-out, a double error escalates at the drain's or a load's decode
-before any AW of that entry, and a tag error is repaired. The cost is one rollback that discards
-nothing, or an escalation with cause 11 when RETRY_LIMIT is 0.
+The entries of the closing epoch hold validated data from the VP on, so every error found in
+them is classed as validated, also before their validated bits are set. No per-entry state is
+needed for this. From the VP until the close no store of the next epoch reaches the ring,
+because the VP needs the context's port queues and the match stage free of stores, and the intake
+then holds the ring's stores while the validate is pending. Every written entry of the ring
+without its validated bit therefore belongs to the closing epoch, and a per-ring closing bit (the
+VP pulse ORed with the pending validate) qualifies the entries of the ring:
+
+* The tag array classes a check error of such an entry as validated. It raises no report in
+  open data, holds the ring's requests and makes the entry a repair candidate (see `Tag repair`_).
+  The VP pulse is part of the bit because a check in the VP cycle is reported one cycle later,
+  when the entry already belongs to the closing epoch.
+* Forwarding classes a read as validated when it is granted while the ring's validate is pending.
+  The VP pulse is not needed there, because a read of an open entry keeps the VP from being taken
+  from its request to its decode.
+* The insert decode never sees such an entry. The VP needs no store of the context reading, and
+  stores of the next epoch wait at the intake until the close.
+* The drain reads only entries below ``start``, which have their validated bits set.
 
 An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
 cycle and three cycles in the table, so with one store every four cycles the conditions never

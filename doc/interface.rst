@@ -468,7 +468,9 @@ Stores of the closing epoch that are still being written into the journal SRAM a
 the closing epoch. Their entries become validated in the cycle after the last of them is written,
 usually 1 or 2 cycles after the VP, and until then the journal takes no store of the context's
 next epoch. A rollback in that window discards only the next epoch, as at any other time. The
-deferral is not visible at the ports except as a later start of the drain.
+deferral is not visible at the ports except as a later start of the drain. An ECC or tag error
+found in an entry of the closing epoch is an error in validated data, also before the entry has
+been marked validated (see `Journal errors at a VP`_).
 
 An error flagged in the same cycle as a VP wins. The epoch is then discarded and nothing is
 merged.
@@ -768,7 +770,9 @@ lockstep both cores boot from BOOT_ADDR0.
 Errors
 ------
 
-Every error is classed by whether it hit open (unvalidated) or validated data or state.
+Every error is classed by whether it hit open (unvalidated) or validated data or state. The
+entries of an epoch that a VP has closed are validated data, also in the cycles in which their
+stores are still landing (see `Journal errors at a VP`_).
 
 .. list-table:: Error outcomes
    :header-rows: 1
@@ -821,6 +825,31 @@ that is, in the cycle in which that record reaches the aligned stream (t+1, or t
 lockstep). No VP of the context can be taken in that cycle, so the record of cycle t always
 belongs to the epoch that the error discards.
 
+Journal errors at a VP
+~~~~~~~~~~~~~~~~~~~~~~
+
+A journal ECC error (causes 5 and 6) or tag error (cause 7) is flagged in the cycle after the
+decode or tag check that finds it, and it is classed by the epoch that holds the entry in that
+flag cycle. For a VP of a context taken in cycle t, the entries of the closing epoch are validated
+data from cycle t+1 on. This holds while the journal still waits for stores of the closing epoch
+to land (see `Conditions`_), so in those cycles an entry counts as validated data before it is
+marked validated.
+
+An error found in an entry of the closing epoch in cycle t or later therefore has the outcome of
+the validated column of the table above:
+
+* a single ECC error is corrected and logged, and the load or drain uses the corrected word,
+* a double ECC error escalates with cause 6,
+* a tag error is repaired and logged with cause 7, or escalates with cause 7 when the repair
+  decode is uncorrectable.
+
+Such an error never starts a rollback and is never counted toward RETRY_LIMIT, so with
+RETRY_LIMIT at 0 a correctable error in the closing epoch is corrected and does not escalate. An
+error found in an open entry in cycle t-1 is flagged in cycle t, which keeps the VP from being
+taken in that cycle, so the error rolls the epoch back. A store of the closing epoch never reads
+the SRAM word of an entry after the VP, so the insert decode never finds an error in the closing
+epoch, and the drain reads only entries that have been marked validated.
+
 Tag errors
 ~~~~~~~~~~
 
@@ -831,13 +860,25 @@ with the device flag at info bit 0, the mask at bits 4:1 and the word address at
 check bit k has the column with only bit k set. One or two flipped bits anywhere in the 42 tag
 bits therefore always give a tag error.
 
-A tag error in an open entry is reported in each cycle until the rollback discards the entry. A
-store that coalesces into the entry before the discard writes its fields and check bits again,
-which ends the report early. The store keeps the entry it chose at its decision, so a store that
-decided before the upset lands in the entry of its own word, and the epoch is still rolled back.
-A tag error in a validated entry starts the tag repair, which decodes the entry with the (75,67)
-journal code, taking the word address, mask and device flag from the tag flops and the data and
-check bits from the SRAM word. The tag's own check bits are not part of that code word.
+While any entry of a ring fails its tag check, the ring takes no request from the ports and
+hands no load to forwarding, because the address compare and the lane selection would use the
+flipped tag. This holds for entries of every epoch.
+
+A tag error in an entry of the open epoch is reported in each cycle until the rollback discards
+the entry. A store that coalesces into the entry before the discard writes its fields and check
+bits again, which ends the report early. The store keeps the entry it chose at its decision, so a
+store that decided before the upset lands in the entry of its own word, and the epoch is still
+rolled back.
+
+A tag error in validated data, that is, in a validated entry or in an entry of the closing epoch
+(see `Journal errors at a VP`_), starts the tag repair. The repair decodes the entry with the
+(75,67) journal code, taking the word address, mask and device flag from the tag flops and the
+data and check bits from the SRAM word. The tag's own check bits are not part of that code word.
+A store of the closing epoch can still land in an entry that is being repaired. If it lands
+before the repair reads the SRAM word, the repair decodes the landed word. If it lands later, its
+fields and check bits are kept, nothing is written back, and the outcome of the decode of the
+older word is reported as in the table below. If the repair is busy with another entry when such
+a store lands, the landing ends the error and nothing is logged for it.
 
 .. list-table:: Tag repair outcome in a validated entry
    :header-rows: 1
@@ -1031,6 +1072,12 @@ Requests that meet
      - The ring's requests wait until the tag has been repaired, and so does the freeing of any
        of its entries by a B response, so BREADY of the memory port may stay low for a few
        cycles. No result changes. An entry freed in the cycle of the upset is not repaired.
+   * - A tag check error in an open entry while loads and stores use its ring
+     - The ring's requests wait until the rollback has discarded the entry. No result changes.
+   * - An ECC or tag error in an entry of the closing epoch, 1 or 2 cycles after the VP, while
+       its stores are still landing
+     - Handled as an error in validated data (see `Journal errors at a VP`_). Nothing rolls
+       back.
    * - A write to an RWC register outside the configuration window
      - PSLVERR. The register keeps its value.
    * - COMMAND.DRAIN during a rollback
