@@ -27,6 +27,7 @@ module srr_forward_bank
 
     input logic [JournalDepth-1:0] slot_written_i,
     input logic [JournalDepth-1:0] slot_validated_i,
+    input logic                    closing_i,
 
     // Journal read port
     output logic              read_valid_o,
@@ -186,13 +187,14 @@ module srr_forward_bank
   // between the lookup and the first cycle in which the read counts as busy.
   // Such an entry may even have drained by the grant. A slot that is no longer
   // written was therefore validated, or it was discarded and its load is squashed.
+  // While the bank's ring closes, every unvalidated entry belongs to the closing epoch.
   always_comb begin
     grant_stage_d.valid = grant_fire & ~load_squash_i[request_load_q];
     grant_stage_d.load = request_load_q;
     grant_stage_d.newest = request_newest_q;
     grant_stage_d.validated = request_newest_q |
         slot_validated_i[request_slot_q[SlotIndexWidth-1:0]] |
-        ~slot_written_i[request_slot_q[SlotIndexWidth-1:0]];
+        ~slot_written_i[request_slot_q[SlotIndexWidth-1:0]] | closing_i;
     read_stage_d = grant_stage_q;
     read_stage_d.valid = grant_stage_q.valid & ~load_squash_i[grant_stage_q.load];
   end

@@ -18,6 +18,7 @@ module srr_journal
     output logic                                        journal_forward_lookup_valid_o,
     output srr_load_lookup_t                            journal_forward_lookup_o,
     output logic              [  JournalDepth-1:0]      journal_forward_lookup_match_o,
+    output logic              [   NumContexts-1:0]      journal_forward_closing_o,
     input  logic                                        forward_journal_lookup_ready_i,
     input  logic              [      NumBanks-1:0]      forward_journal_read_valid_i,
     input  srr_slot_t         [      NumBanks-1:0]      forward_journal_read_slot_i,
@@ -225,7 +226,7 @@ module srr_journal
   logic              [      NumContexts-1:0]                      ring_land;
   logic              [   OccupancyWidth-1:0]                      watermark_threshold;
   logic              [      NumContexts-1:0]                      tag_check_open_error;
-  logic              [      NumContexts-1:0]                      tag_check_validated_error;
+  logic              [      NumContexts-1:0]                      tag_check_error;
   srr_word_addr_t    [      NumContexts-1:0]                      tag_check_word_addr;
   logic              [      NumContexts-1:0]                      state_error;
   logic              [      NumContexts-1:0]                      state_error_q;
@@ -331,36 +332,37 @@ module srr_journal
   srr_journal_tags #(
       .JournalDepth(JournalDepth)
   ) u_tags (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .mode_i                 (mode_q),
-      .clear_i                (mode_change),
-      .compare_word_addr_i    (intake_req.word_addr),
-      .compare_ring_i         (intake_ring),
-      .compare_match_o        (compare_match),
-      .land_valid_i           (write_land),
-      .land_allocate_i        (write_q.allocate),
-      .land_slot_i            (write_q.slot),
-      .land_word_addr_i       (write_q.info.word_addr),
-      .land_mask_i            (write_q.info.mask),
-      .land_device_i          (write_q.info.device),
-      .repair_valid_i         (repair_write_valid),
-      .repair_slot_i          (repair_write_slot),
-      .repair_word_addr_i     (repair_write_word_addr),
-      .repair_mask_i          (repair_write_mask),
-      .repair_device_i        (repair_write_device),
-      .newer_open_set_i       (newer_open_set),
-      .validate_i             (ring_validate),
-      .discard_i              (ring_discard),
-      .free_valid_i           (drain_journal_free_valid_i),
-      .free_count_i           (drain_journal_free_count_i),
-      .rings_i                (rings),
-      .tags_o                 (tags),
-      .check_open_error_o     (tag_check_open_error),
-      .check_validated_error_o(tag_check_validated_error),
-      .check_word_addr_o      (tag_check_word_addr),
-      .repair_candidate_o     (repair_candidate),
-      .state_error_o          (state_error)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mode_i             (mode_q),
+      .clear_i            (mode_change),
+      .compare_word_addr_i(intake_req.word_addr),
+      .compare_ring_i     (intake_ring),
+      .compare_match_o    (compare_match),
+      .land_valid_i       (write_land),
+      .land_allocate_i    (write_q.allocate),
+      .land_slot_i        (write_q.slot),
+      .land_word_addr_i   (write_q.info.word_addr),
+      .land_mask_i        (write_q.info.mask),
+      .land_device_i      (write_q.info.device),
+      .repair_valid_i     (repair_write_valid),
+      .repair_slot_i      (repair_write_slot),
+      .repair_word_addr_i (repair_write_word_addr),
+      .repair_mask_i      (repair_write_mask),
+      .repair_device_i    (repair_write_device),
+      .newer_open_set_i   (newer_open_set),
+      .validate_i         (ring_validate),
+      .closing_i          (validate_request),
+      .discard_i          (ring_discard),
+      .free_valid_i       (drain_journal_free_valid_i),
+      .free_count_i       (drain_journal_free_count_i),
+      .rings_i            (rings),
+      .tags_o             (tags),
+      .check_open_error_o (tag_check_open_error),
+      .check_error_o      (tag_check_error),
+      .check_word_addr_o  (tag_check_word_addr),
+      .repair_candidate_o (repair_candidate),
+      .state_error_o      (state_error)
   );
 
   srr_journal_inflight #(
@@ -464,6 +466,9 @@ module srr_journal
           open_mask: open_mask
       };
   assign journal_forward_lookup_match_o = match_vector_q;
+
+  // Let forwarding class reads granted in the close as validated
+  assign journal_forward_closing_o = validate_pending_q;
 
   // Select the open entry of a store
   assign open_vector = match_vector_q & ~get_validated(tags) & get_written(tags);
@@ -751,6 +756,7 @@ module srr_journal
       .read_grant_i      (repair_read_grant),
       .ram_rdata_i       (bank_rdata),
       .write_block_i     (write_land),
+      .land_slot_i       (write_q.slot),
       .write_valid_o     (repair_write_valid),
       .write_slot_o      (repair_write_slot),
       .write_word_addr_o (repair_write_word_addr),
@@ -765,9 +771,10 @@ module srr_journal
       .selftest_verdict_o(journal_apb_selftest_repair_o)
   );
 
-  // Hold requests from the cycle a validated tag fails its check until its repair ends, and
-  // hold the drain's frees of the ring while the repair runs
-  assign tags_unsettled = repair_busy | tag_check_validated_error;
+  // Hold requests from the cycle a tag fails its check until its repair ends or its rollback
+  // discards it, and hold the drain's frees of the ring while the repair runs. The hold does not
+  // wait for the class of the entry, which depends on the VP of the cycle.
+  assign tags_unsettled = repair_busy | tag_check_error;
   assign journal_drain_free_hold_o = repair_busy;
 
   // Keep the ring pointers

@@ -15,6 +15,7 @@ module srr_journal_repair
     input  logic            [    NumBanks-1:0]                      read_grant_i,
     input  logic            [    NumBanks-1:0][JournalRamWidth-1:0] ram_rdata_i,
     input  logic                                                    write_block_i,
+    input  srr_slot_t                                               land_slot_i,
     output logic                                                    write_valid_o,
     output srr_slot_t                                               write_slot_o,
     output srr_word_addr_t                                          write_word_addr_o,
@@ -42,6 +43,7 @@ module srr_journal_repair
   repair_state_e                             state_q;
   repair_state_e                             state_d;
   srr_slot_t                                 slot_q;
+  logic                                      landed_q;
   logic                                      slot_ring;
   logic                                      slot_bank;
   srr_journal_code_t                         code_q;
@@ -115,6 +117,20 @@ module srr_journal_repair
     end
   end
 
+  // Note a store that lands in the entry after the read. Only an entry of the closing epoch can
+  // take one, and its landing has written fields and check bits that the decode of the older word
+  // must not overwrite.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= 1'b0;
+    end else if (state_q == REPAIR_IDLE) begin
+      landed_q <= 1'b0;
+    end else if ((state_q == REPAIR_CAPTURE || state_q == REPAIR_DECODE) && write_block_i &&
+                 land_slot_i == slot_q) begin
+      landed_q <= 1'b1;
+    end
+  end
+
   // Capture the macro output in the cycle after the grant, with the fields beside it. The
   // self-test word is loaded into the same register, so no mux sits between it and the decoder,
   // whose output feeds the tag encoder of the write-back.
@@ -177,7 +193,8 @@ module srr_journal_repair
   end
   assign read_slot_o = slot_q;
 
-  assign write_valid_o = (state_q == REPAIR_DECODE) && (ecc_class != ECC_DOUBLE) && !write_block_i;
+  assign write_valid_o = (state_q == REPAIR_DECODE) && (ecc_class != ECC_DOUBLE) && !write_block_i &&
+      !landed_q;
   assign write_slot_o = slot_q;
   assign write_word_addr_o = corrected_info.word_addr;
   assign write_mask_o = corrected_info.mask;

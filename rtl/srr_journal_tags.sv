@@ -25,13 +25,14 @@ module srr_journal_tags
     input  logic                                   repair_device_i,
     input  logic           [JournalDepth-1:0]      newer_open_set_i,
     input  logic           [ NumContexts-1:0]      validate_i,
+    input  logic           [ NumContexts-1:0]      closing_i,
     input  logic           [ NumContexts-1:0]      discard_i,
     input  logic           [ NumContexts-1:0]      free_valid_i,
     input  logic           [ NumContexts-1:0][2:0] free_count_i,
     input  srr_ring_t      [ NumContexts-1:0]      rings_i,
     output srr_tag_t       [JournalDepth-1:0]      tags_o,
     output logic           [ NumContexts-1:0]      check_open_error_o,
-    output logic           [ NumContexts-1:0]      check_validated_error_o,
+    output logic           [ NumContexts-1:0]      check_error_o,
     output srr_word_addr_t [ NumContexts-1:0]      check_word_addr_o,
     output logic           [JournalDepth-1:0]      repair_candidate_o,
     output logic           [ NumContexts-1:0]      state_error_o
@@ -68,7 +69,7 @@ module srr_journal_tags
   logic           [ JournalDepth-1:0]                    slot_validated;
 
   logic           [     NumBanks-1:0]                    bank_check_open;
-  logic           [     NumBanks-1:0]                    bank_check_validated;
+  logic           [     NumBanks-1:0]                    bank_check_any;
   logic           [     NumBanks-1:0]                    bank_state_error;
   srr_word_addr_t [     NumBanks-1:0]                    bank_check_word_addr;
 
@@ -264,20 +265,22 @@ module srr_journal_tags
 
     assign check_error[slot] = written_q[slot] && (stored_encoded != check_q[slot]);
 
-    // Repair a validated entry unless its free takes it away at this edge
-    assign repair_candidate_o[slot] = check_error[slot] && validated_q[slot] && !freed[slot] &&
-        !clear_i;
+    // Repair a validated or closing entry unless its free takes it away at this edge
+    assign repair_candidate_o[slot] = check_error[slot] &&
+        (validated_q[slot] || closing_i[slot_ring[slot]]) && !freed[slot] && !clear_i;
   end
 
   // Check written and validated against the pointer ranges
   assign state_mismatch = (written_q ^ slot_occupied) | (validated_q ^ slot_validated);
 
   // Reduce the checks per bank with OR trees, then give each ring the banks it owns. Several
-  // failing entries OR their addresses together, while one upset names its entry.
+  // failing entries OR their addresses together, while one upset names its entry. An unvalidated
+  // entry of a closing ring belongs to the closing epoch, so its error is not reported as open.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_reduce
     logic [Rows-1:0] bank_check_error;
     logic [Rows-1:0] bank_validated;
     logic [Rows-1:0] bank_state_mismatch;
+    logic            bank_closing;
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       assign bank_check_error[row] = check_error[row*NumBanks+bank];
@@ -285,8 +288,9 @@ module srr_journal_tags
       assign bank_state_mismatch[row] = state_mismatch[row*NumBanks+bank];
     end
 
-    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated);
-    assign bank_check_validated[bank] = |(bank_check_error & bank_validated);
+    assign bank_closing = (mode_i == MODE_SPLIT) ? closing_i[bank] : closing_i[0];
+    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated) && !bank_closing;
+    assign bank_check_any[bank] = |bank_check_error;
     assign bank_state_error[bank] = |bank_state_mismatch;
 
     for (genvar bit_index = 0; bit_index < WordAddrWidth; bit_index++) begin : g_address
@@ -302,12 +306,12 @@ module srr_journal_tags
   always_comb begin
     if (mode_i == MODE_SPLIT) begin
       check_open_error_o = bank_check_open;
-      check_validated_error_o = bank_check_validated;
+      check_error_o = bank_check_any;
       check_word_addr_o = bank_check_word_addr;
       state_error_o = bank_state_error;
     end else begin
       check_open_error_o = {1'b0, |bank_check_open};
-      check_validated_error_o = {1'b0, |bank_check_validated};
+      check_error_o = {1'b0, |bank_check_any};
       check_word_addr_o[0] = bank_check_word_addr[0] | bank_check_word_addr[1];
       check_word_addr_o[1] = '0;
       state_error_o = {1'b0, |bank_state_error};

@@ -71,6 +71,7 @@ module srr_top
   logic                                        journal_forward_lookup_valid;
   srr_load_lookup_t                            journal_forward_lookup;
   logic              [  JournalDepth-1:0]      journal_forward_lookup_match;
+  logic              [   NumContexts-1:0]      journal_forward_closing;
   logic                                        forward_journal_lookup_ready;
   logic              [      NumBanks-1:0]      forward_journal_read_valid;
   srr_slot_t         [      NumBanks-1:0]      forward_journal_read_slot;
@@ -275,6 +276,7 @@ module srr_top
       .journal_forward_lookup_valid_o   (journal_forward_lookup_valid),
       .journal_forward_lookup_o         (journal_forward_lookup),
       .journal_forward_lookup_match_o   (journal_forward_lookup_match),
+      .journal_forward_closing_o        (journal_forward_closing),
       .forward_journal_lookup_ready_i   (forward_journal_lookup_ready),
       .forward_journal_read_valid_i     (forward_journal_read_valid),
       .forward_journal_read_slot_i      (forward_journal_read_slot),
@@ -318,6 +320,7 @@ module srr_top
       .forward_journal_lookup_ready_o   (forward_journal_lookup_ready),
       .journal_tags_i                   (journal_tags),
       .journal_rings_i                  (journal_rings),
+      .journal_forward_closing_i        (journal_forward_closing),
       .forward_journal_read_valid_o     (forward_journal_read_valid),
       .forward_journal_read_slot_o      (forward_journal_read_slot),
       .journal_forward_read_grant_i     (journal_forward_read_grant),
