@@ -23,6 +23,7 @@ bind srr_forward srr_forward_checker #(
     .forward_mem_r_ready_o            (forward_mem_r_ready_o),
     .forward_port_load_valid_o        (forward_port_load_valid_o),
     .forward_seq_error_o              (forward_seq_error_o),
+    .journal_forward_closing_i        (journal_forward_closing_i),
     .core_squash                      (core_squash),
     .lookup_keep                      (lookup_keep),
     .lookup_load                      (lookup_load),

@@ -30,6 +30,7 @@ module srr_forward_checker
     input logic                                forward_mem_r_ready_o,
     input logic             [    NumCores-1:0] forward_port_load_valid_o,
     input srr_error_t       [ NumContexts-1:0] forward_seq_error_o,
+    input logic             [ NumContexts-1:0] journal_forward_closing_i,
 
     // Internal events
     input logic [ NumCores-1:0]                core_squash,
@@ -261,6 +262,14 @@ module srr_forward_checker
       forward_seq_error_o[ctx].valid |->
         forward_seq_error_o[ctx].cause inside {ERR_JOURNAL_SINGLE, ERR_JOURNAL_DOUBLE,
                                                ERR_JOURNAL_STATE});
+
+    // A read granted while the ring closes is reported three cycles later as validated
+    a_closing_read_validated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward_seq_error_o[ctx].valid && !forward_seq_error_o[ctx].validated |->
+        !$past(
+        journal_forward_closing_i[ctx], 3
+    ));
 
     a_error_escalates_validated_double :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

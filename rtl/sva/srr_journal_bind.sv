@@ -57,5 +57,6 @@ bind srr_journal srr_journal_checker #(
     .repair_busy                      (repair_busy),
     .repair_slot                      (repair_read_slot),
     .repair_write_valid               (repair_write_valid),
-    .repair_write_slot                (repair_write_slot)
+    .repair_write_slot                (repair_write_slot),
+    .journal_seq_error_o              (journal_seq_error_o)
 );

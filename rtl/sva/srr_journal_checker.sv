@@ -61,7 +61,8 @@ module srr_journal_checker
     input logic [NumContexts-1:0] repair_busy,
     input srr_slot_t repair_slot,
     input logic repair_write_valid,
-    input srr_slot_t repair_write_slot
+    input srr_slot_t repair_write_slot,
+    input srr_error_t [NumContexts-1:0] journal_seq_error_o
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
@@ -79,6 +80,9 @@ module srr_journal_checker
   srr_tag_t                                        repair_tag;
   // verilator lint_on UNUSEDSIGNAL
   logic                                            repair_allocation_lost_q;
+  logic                                            repair_ring;
+  logic                                            repair_entry_kept;
+  logic                                            repair_landed_q;
 
   // Size each ring for the mode
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
@@ -356,27 +360,55 @@ module srr_journal_checker
       repair_busy[ring] |-> !drain_journal_free_valid_i[ring]);
   end
 
+  // A repaired entry is validated, or it belongs to the epoch whose close is pending
   assign repair_tag = journal_tags_o[repair_slot[SlotBits-1:0]];
+  assign repair_ring = (mode_q == MODE_SPLIT) ? repair_slot[0] : 1'b0;
+  assign repair_entry_kept = repair_tag.written &&
+      (repair_tag.validated || validate_pending_q[repair_ring]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       repair_allocation_lost_q <= 1'b0;
     end else if (repair_busy == '0) begin
       repair_allocation_lost_q <= 1'b0;
-    end else if (!repair_tag.written || !repair_tag.validated ||
+    end else if (!repair_entry_kept ||
                  (write_land && write_allocate && write_slot == repair_slot)) begin
       repair_allocation_lost_q <= 1'b1;
     end
   end
 
   a_repair_keeps_allocation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    repair_busy != '0 |-> repair_tag.written && repair_tag.validated);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_busy != '0 |-> repair_entry_kept);
 
   a_repair_writes_own_allocation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     repair_write_valid |-> repair_write_slot == repair_slot && !repair_allocation_lost_q &&
-      repair_tag.written && repair_tag.validated && !write_land);
+      repair_entry_kept && !write_land);
+
+  // A closing store that lands in the entry after the repair read keeps its own fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_landed_q <= 1'b0;
+    end else if (repair_busy == '0) begin
+      repair_landed_q <= 1'b0;
+    end else if (write_land && write_slot == repair_slot) begin
+      repair_landed_q <= 1'b1;
+    end
+  end
+
+  a_repair_keeps_landed_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_write_valid |-> !repair_landed_q);
+
+  // No tag error is reported as open data while its ring closes
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_close_report
+    a_no_open_tag_report_in_close :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      journal_seq_error_o[ring].valid && journal_seq_error_o[ring].cause == ERR_TAG_PARITY &&
+        !journal_seq_error_o[ring].validated |->
+        !$past(
+        seq_journal_validate_i[ring] || validate_pending_q[ring]
+    ));
+  end
 
   // At most one open entry per word address in a ring
   a_one_open_per_word :
