@@ -113,6 +113,7 @@ module srr_forward_tb
   logic              [   NumCores-1:0] answer_valid;
   srr_load_rsp_t     [   NumCores-1:0] answer;
   logic              [NumContexts-1:0] squash;
+  logic              [NumContexts-1:0] closing;
   logic              [NumContexts-1:0] busy;
   srr_error_t        [NumContexts-1:0] error;
 
@@ -133,6 +134,8 @@ module srr_forward_tb
   srr_journal_code_t                   code_stage               [       NumBanks];
   bit                                  code_stage_valid         [       NumBanks];
   longint                              squash_until             [    NumContexts];
+  bit                                  ring_closing             [    NumContexts];
+  bit                                  closing_hold;
   longint                              drain_pause_until;
   bit                                  drain_hold;
   state_error_t                        state_errors             [              $];
@@ -160,7 +163,11 @@ module srr_forward_tb
   int                                  squashes;
   int                                  singles_reported;
   int                                  doubles_reported;
+  int                                  validated_reported;
   int                                  validations;
+  int                                  closes;
+  int                                  closing_reads;
+  int                                  closing_upsets;
   int                                  drains;
 
   int                                  latency_min              [      KindCount];
@@ -191,6 +198,7 @@ module srr_forward_tb
       .forward_journal_lookup_ready_o   (lookup_ready),
       .journal_tags_i                   (tags),
       .journal_rings_i                  (rings),
+      .journal_forward_closing_i        (closing),
       .forward_journal_read_valid_o     (read_valid),
       .forward_journal_read_slot_o      (read_slot),
       .journal_forward_read_grant_i     (read_grant),
@@ -366,6 +374,7 @@ module srr_forward_tb
       inflight[ctx].delete();
       squash_until[ctx] = 0;
       last_squash[ctx]  = -1;
+      ring_closing[ctx] = 1'b0;
     end
     for (int core = 0; core < int'(NumCores); core++) begin
       expected[core].delete();
@@ -393,6 +402,7 @@ module srr_forward_tb
     ar_ready <= 1'b0;
     grant_enable <= '0;
     squash <= '0;
+    closing <= '0;
   endtask
 
   // Build the expected answer of a load from the model, newest byte first
@@ -832,8 +842,10 @@ module srr_forward_tb
         end
       end else if (error[ctx].cause == ERR_JOURNAL_DOUBLE) begin
         doubles_reported++;
+        validated_reported += int'(error[ctx].validated);
       end else begin
         singles_reported++;
+        validated_reported += int'(error[ctx].validated);
       end
     end
     verdicts = verdicts.find(item) with (item.due > cycle);
@@ -845,6 +857,7 @@ module srr_forward_tb
     logic [Depth-1:0] presented_match;
     logic [NumContexts-1:0] squash_now;
     logic [NumContexts-1:0] busy_now;
+    logic [NumContexts-1:0] closing_now;
     bit lookup_taken;
     expect_t next_load;
     bit next_present;
@@ -857,6 +870,7 @@ module srr_forward_tb
     presented_match = lookup_match;
     squash_now = squash;
     busy_now = busy;
+    closing_now = closing;
     lookup_taken = presenting && lookup_valid && lookup_ready;
 
     // Accept the presented lookup
@@ -925,13 +939,18 @@ module srr_forward_tb
         code_stage[bank].info.device = 1'b0;
         code_stage[bank].info.data = entry[slot].sram_data;
         code_stage[bank].check = entry[slot].sram_check;
+        // An unvalidated entry read while its ring closes belongs to the closing epoch
         if (entry[slot].error_bits != 0 && !squash_now[ctx]) begin
           verdicts.push_back('{due: cycle + 3, ctx: 1'(ctx),
-                             validated: entry[slot].was_validated,
+                             validated: entry[slot].was_validated || closing_now[ctx],
                              ecc_class: entry[slot].error_bits == 1 ? ECC_CORRECTED : ECC_DOUBLE,
                              word_addr: entry[slot].word_addr});
         end
-        if (!entry[slot].validated && !squash_now[ctx]) begin
+        if (!entry[slot].validated && closing_now[ctx] && !squash_now[ctx]) begin
+          closing_reads++;
+          closing_upsets += int'(entry[slot].error_bits != 0);
+        end
+        if (!entry[slot].validated && !closing_now[ctx] && !squash_now[ctx]) begin
           open_reads.push_back('{due: cycle + 2, slot: slot});
         end
       end
@@ -1031,7 +1050,10 @@ module srr_forward_tb
       last_core = 1'(core);
       if (squash_now[ctx] || squash_until[ctx] >= cycle) begin
         // The port sends nothing while its context recovers
-      end else if (expected[core].size() == 0 && inflight[ctx].size() < 4 && chance(45)) begin
+      end else if (expected[core].size() == 0 && inflight[ctx].size() < 4 && !ring_closing[ctx] &&
+                   chance(
+              45
+          )) begin
         store_t store;
         store.core = 1'(core);
         store.word_addr = pool_word(core, int'(draw(PoolWords)));
@@ -1081,11 +1103,23 @@ module srr_forward_tb
       if (cfg.mode == MODE_LOCKSTEP && ctx != 0) begin
         continue;
       end
-      if (traffic && !busy_now[ctx] && inflight[ctx].size() == 0 && !squash_now[ctx] &&
-          squash_until[ctx] < cycle && chance(
+      // A VP with stores in flight leaves the ring closing until they have landed, and the
+      // journal takes no new store of the ring and holds any discard meanwhile
+      if (ring_closing[ctx]) begin
+        if (inflight[ctx].size() == 0 && !closing_hold) begin
+          validate(ctx);
+          ring_closing[ctx] = 1'b0;
+        end
+      end else if (traffic && !busy_now[ctx] && !squash_now[ctx] && squash_until[ctx] < cycle &&
+                   chance(
               6
           )) begin
-        validate(ctx);
+        if (inflight[ctx].size() == 0) begin
+          validate(ctx);
+        end else begin
+          ring_closing[ctx] = 1'b1;
+          closes++;
+        end
       end else if (traffic && !squash_now[ctx] && squash_until[ctx] < cycle && chance(
               1
           ) && draw(
@@ -1104,7 +1138,8 @@ module srr_forward_tb
       inject_error();
     end
     for (int ctx = 0; ctx < int'(NumContexts); ctx++) begin
-      squash[ctx] <= squash_until[ctx] > cycle;
+      squash[ctx]  <= squash_until[ctx] > cycle;
+      closing[ctx] <= ring_closing[ctx];
     end
   endtask
 
@@ -1242,6 +1277,85 @@ module srr_forward_tb
     drain_hold = 1'b0;
   endtask
 
+  // Write one open entry of ring 0 with one or two flipped data bits into the model
+  task automatic place_open(longint position, srr_word_addr_t word_addr, srr_word_t data,
+                            int flips);
+    int slot;
+    slot = slot_of(0, position);
+    entry[slot] = '{default: '0};
+    entry[slot].written = 1'b1;
+    entry[slot].word_addr = word_addr;
+    entry[slot].mask = 4'b0001;
+    entry[slot].data = data;
+    entry[slot].sram_data = data ^ ((flips > 1) ? 32'h0000_0208 : 32'h0000_0008);
+    entry[slot].sram_check = encode(word_addr, 4'b0001, data);
+    entry[slot].error_bits = flips;
+  endtask
+
+  // Check the error counters after one directed load
+  task automatic expect_reports(string name, int singles, int doubles, int validated);
+    if (singles_reported != singles || doubles_reported != doubles ||
+        validated_reported != validated) begin
+      fail($sformatf(
+           "%s: %0d single, %0d double, %0d validated reports, expected %0d, %0d, %0d",
+           name,
+           singles_reported,
+           doubles_reported,
+           validated_reported,
+           singles,
+           doubles,
+           validated
+           ));
+    end else begin
+      $display("forward: %s reported as expected", name);
+    end
+  endtask
+
+  // Upsets in unvalidated entries that loads read while their ring closes, which count as
+  // validated data, and the same upset once the ring no longer closes
+  task automatic test_closing_reads();
+    localparam srr_word_addr_t WordB = 30'h0002_3450;
+    int singles;
+    int doubles;
+    int validated;
+    $display("forward: upsets in entries of a closing epoch");
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.mode = MODE_LOCKSTEP;
+    inject_double = 1'b0;
+    traffic = 1'b0;
+    drain_hold = 1'b1;
+    clear_model();
+    for (int index = 0; index < 3; index++) memory[WordB+srr_word_addr_t'(index)] = 32'h0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+    head[0]  = 0;
+    start[0] = 0;
+    tail[0]  = 3;
+    place_open(0, WordB, 32'h0000_005A, 1);
+    place_open(1, WordB + 30'd1, 32'h0000_005B, 2);
+    place_open(2, WordB + 30'd2, 32'h0000_005C, 1);
+    closing_hold = 1'b1;
+    ring_closing[0] = 1'b1;
+    singles = singles_reported;
+    doubles = doubles_reported;
+    validated = validated_reported;
+
+    present_load(WordB, 1'b0);
+    expect_reports("single upset in a closing entry", singles + 1, doubles, validated + 1);
+    present_load(WordB + 30'd1, 1'b0);
+    expect_reports("double upset in a closing entry", singles + 1, doubles + 1, validated + 2);
+
+    // The ring no longer closes, so the entry is open data again
+    ring_closing[0] = 1'b0;
+    closing_hold = 1'b0;
+    present_load(WordB + 30'd2, 1'b0);
+    expect_reports("single upset in an open entry", singles + 2, doubles + 1, validated + 2);
+    drain_hold = 1'b0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1258,6 +1372,7 @@ module srr_forward_tb
     last_core = 1'b0;
     drain_pause_until = 0;
     drain_hold = 1'b0;
+    closing_hold = 1'b0;
     state_errors_reported = 0;
     rst_n = 1'b0;
     cfg = '0;
@@ -1273,6 +1388,7 @@ module srr_forward_tb
     run_mode(MODE_SPLIT, 1'b0);
     run_mode(MODE_SPLIT, 1'b1);
     test_newer_flags();
+    test_closing_reads();
 
     $display("forward: %0d loads, %0d answered, %0d dropped by %0d squashes", loads, answers,
              loads_dropped, squashes);
@@ -1289,6 +1405,8 @@ module srr_forward_tb
              latency_min[KindTwoReadsOneBank], latency_min[KindMemory], latency_min[KindDevice]);
     $display("forward: %0d corrected and %0d uncorrectable decode errors reported",
              singles_reported, doubles_reported);
+    $display("forward: %0d closes with stores landing, %0d reads of closing entries, %0d upset",
+             closes, closing_reads, closing_upsets);
     for (int core = 0; core < NumCores; core++) begin
       $display("forward: core %0d device reads %0d, reported issues %0d, fills %0d", core,
                device_ars[core], device_issues[core], device_fills[core]);
@@ -1298,7 +1416,8 @@ module srr_forward_tb
     end
     $display("forward: %0d device fills of squashed loads", device_fills_squashed);
     if (loads_waiting == 0 || loads_two_reads_one_bank == 0 || singles_reported == 0 ||
-        doubles_reported == 0 || loads_device == 0 || squashes == 0) begin
+        doubles_reported == 0 || loads_device == 0 || squashes == 0 || closes == 0 ||
+        closing_reads == 0 || closing_upsets == 0) begin
       fail("a scenario of the test plan was never exercised");
     end
 
