@@ -828,12 +828,12 @@ belongs to the epoch that the error discards.
 Journal errors at a VP
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A journal ECC error (causes 5 and 6) or tag error (cause 7) is flagged in the cycle after the
-decode or tag check that finds it, and it is classed by the epoch that holds the entry in that
-flag cycle. For a VP of a context taken in cycle t, the entries of the closing epoch are validated
-data from cycle t+1 on. This holds while the journal still waits for stores of the closing epoch
-to land (see `Conditions`_), so in those cycles an entry counts as validated data before it is
-marked validated.
+A tag error (cause 7), or a journal ECC error (causes 5 and 6) that a load finds, is flagged in
+the cycle after the tag check or decode that finds it. It is classed by the epoch that holds the
+entry in that flag cycle. For a VP of a context taken in cycle t, the entries of the closing epoch
+are validated data from cycle t+1 on. This also holds while the journal still waits for stores of
+the closing epoch to land (see `Conditions`_), so in those cycles an entry counts as validated
+data before it is marked validated.
 
 An error found in an entry of the closing epoch in cycle t or later therefore has the outcome of
 the validated column of the table above:
@@ -877,8 +877,9 @@ data and check bits from the SRAM word. The tag's own check bits are not part of
 A store of the closing epoch can still land in an entry that is being repaired. If it lands
 before the repair reads the SRAM word, the repair decodes the landed word. If it lands later, its
 fields and check bits are kept, nothing is written back, and the outcome of the decode of the
-older word is reported as in the table below. If the repair is busy with another entry when such
-a store lands, the landing ends the error and nothing is logged for it.
+older word is reported as in the table below. If the repair is still busy with another entry, or
+its last outcome still waits to be reported, when such a store lands, the landing ends the error
+and nothing is logged for it.
 
 .. list-table:: Tag repair outcome in a validated entry
    :header-rows: 1
