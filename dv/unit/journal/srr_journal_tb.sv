@@ -84,6 +84,7 @@ module srr_journal_tb;
       .journal_forward_lookup_valid_o   (lookup_valid),
       .journal_forward_lookup_o         (lookup),
       .journal_forward_lookup_match_o   (lookup_match),
+      .journal_forward_closing_o        (),
       .forward_journal_lookup_ready_i   (lookup_ready),
       .forward_journal_read_valid_i     (forward_read_valid),
       .forward_journal_read_slot_i      (forward_read_slot),
@@ -1823,6 +1824,123 @@ module srr_journal_tb;
     $display("journal: %0d empty rule checks", empty_rule_checks);
   endtask
 
+  // Watch the repair meet a store that lands in its entry after the read
+  logic repair_landed_seen;
+
+  always @(posedge clk) begin
+    if (dut.u_repair.landed_q) begin
+      repair_landed_seen <= 1'b1;
+    end
+  end
+
+  // Flip tag bits of an entry of the closing epoch, in the VP cycle or in the cycle after it while
+  // a store of the epoch still lands. The store goes to another word or into the flipped entry
+  // itself. Every such upset is an error in validated data: repaired, or escalated when two field
+  // bits flip, and never reported as open data.
+  task automatic close_window_tests();
+    int unsigned repaired;
+    int unsigned escalated;
+    $display("journal: tag upsets in entries of the closing epoch");
+    repaired = 0;
+    escalated = 0;
+    expect_errors = 1'b1;
+    for (int variant = 0; variant < 5; variant++) begin
+      srr_slot_t                    slot;
+      srr_word_addr_t               word_addr;
+      srr_word_addr_t               expected_addr;
+      request_t                     request;
+      logic           [TagBits-1:0] mask;
+      int unsigned                  offset;
+      bit                           into_entry;
+      bit                           double_flip;
+      int unsigned                  guard;
+      string                        name;
+      string                        flips;
+      string                        cycles_after;
+      string                        landing;
+      offset = (variant == 1 || variant == 2) ? 1 : 0;
+      into_entry = (variant == 3 || variant == 4);
+      double_flip = (variant == 2 || variant == 4);
+      word_addr = srr_word_addr_t'(30'h0246_8ac0 + 30'(variant * 16));
+      mask = double_flip ? tag_pair(4, 11) : (TagBits'(1) << 7);
+      expected_addr = double_flip ? word_addr ^ mask[WordAddrWidth-1:0] : word_addr;
+      flips = "single";
+      if (double_flip) begin
+        flips = "double";
+      end
+      cycles_after = "0 cycles";
+      if (offset == 1) begin
+        cycles_after = "1 cycle";
+      end
+      landing = "in another entry";
+      if (into_entry) begin
+        landing = "in the entry";
+      end
+      name =
+          $sformatf("%s tag flip %s after the VP, store landing %s", flips, cycles_after, landing);
+
+      // Start from reset, since an escalation leaves the ring frozen
+      restart();
+      set_traffic(0, 0, 0, 100, 0, 1);
+      if (cfg.mode != MODE_LOCKSTEP) begin
+        run_phase(MODE_LOCKSTEP, 0);
+      end
+      quiesce();
+      slot = position_slot(1'b0, model_tail[0]);
+      send_store(word_addr, 4'b1111, 32'h3c3c_0000 + 32'(variant));
+
+      // Take the VP in the first cycle the next store has left the match stage
+      request.write = 1'b1;
+      request.device = 1'b0;
+      request.word_addr = into_entry ? word_addr : word_addr + 30'd1;
+      request.strb = 4'b1111;
+      request.data = 32'h5a5a_0000 + 32'(variant);
+      directed_queue.push_back(request);
+      guard = 0;
+      while (!(dut.match_q.valid && dut.match_q.write) && guard < 100) begin
+        step();
+        guard++;
+      end
+      directed_validate = 1'b1;
+      guard = 0;
+      do begin
+        step();
+        guard++;
+      end while (!validate[0] && guard < 20);
+      directed_validate = 1'b0;
+      repeat (offset) step();
+      if (!dut.inflight_ring_busy[0]) begin
+        fail($sformatf("%s: the store had landed before the upset", name));
+      end
+      if (offset == 1 && !dut.validate_pending_q[0]) begin
+        fail($sformatf("%s: the validate was not pending", name));
+      end
+
+      error_seen = 1'b0;
+      repair_landed_seen = 1'b0;
+      skip_ring_checks = 1'b1;
+      flip_tag(slot, mask);
+      expect_error(ERR_TAG_PARITY, 1'b1, expected_addr, name, double_flip, 1'b1);
+      if (double_flip) begin
+        escalated++;
+        skip_ring_checks = 1'b0;
+        continue;
+      end
+      expect_quiet(name);
+      if (into_entry && !repair_landed_seen) begin
+        fail($sformatf("%s: the store did not land after the repair read", name));
+      end
+      check_tag(slot, word_addr, 4'b1111, name);
+      skip_ring_checks = 1'b0;
+      check_ring(1'b0);
+      drain_repaired(name);
+      repaired++;
+    end
+    expect_errors = 1'b0;
+    $display("journal: %0d tag upsets in the close window repaired, %0d escalated", repaired,
+             escalated);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -1879,6 +1997,7 @@ module srr_journal_tb;
     directed_free = 1'b0;
     held_free_cycles = 0;
     inject_bit = 0;
+    repair_landed_seen = 1'b0;
     reset_model();
 
     repeat (3) @(negedge clk);
@@ -1916,6 +2035,7 @@ module srr_journal_tb;
 
     error_tests();
     empty_tests();
+    close_window_tests();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
              stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);
