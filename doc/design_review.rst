@@ -347,13 +347,24 @@ Findings
        epoch, and E is repaired after the validate all the same. A single ECC error in E found by a
        load in t+2 takes the same path.
      - Low
-     - Not fixed, and listed in the README known issues. No data is lost, because the entry is
-       corrected, repaired or escalated once it is validated. The fix would be this: while the
-       validate of a ring is pending, every written entry of the ring belongs to the closing epoch,
-       so the tag check and the decoders should class errors in such entries as errors in validated
-       data, and the tag repair may start on them.
-     - No test yet. ``make unit-journal`` can place a tag flip and an SRAM flip in an entry that
-       lands after the VP.
+     - Fixed. A tag error, or an ECC error that a load finds, is classed by the epoch that holds
+       the entry in its flag cycle, so the entries of the closing epoch are validated data from
+       the cycle after the VP (Journal errors at a VP in the interface specification). The journal
+       qualifies a ring with a closing bit, the VP pulse ORed with the pending validate, and every
+       unvalidated written entry of such a ring belongs to the closing epoch. The tag array then
+       raises no open report and starts the repair, and forwarding classes a read granted while
+       the validate is pending as validated. Because a check error found in the VP cycle is no
+       longer rolled back, a tag error in any entry now holds its ring's requests. A repair whose
+       entry takes a landing closing store after its read writes nothing back. The drain and the
+       insert decode never see a closing entry. This change has not had an independent review.
+     - ``make unit-journal`` flips one or two tag bits of a closing entry in the VP cycle and in
+       the cycle after it, while a store of the epoch lands in another entry or in the flipped
+       one, and sees each upset reported as cause 7 in validated data, repaired or escalated, and
+       never as open data. ``make unit-forward`` reads closing entries with single and double
+       upsets in a directed case and during the closes of its random traffic. Assertions
+       ``a_no_open_tag_report_in_close`` and ``a_repair_keeps_landed_fields`` in
+       ``srr_journal_checker.sv`` and ``a_closing_read_validated`` in ``srr_forward_checker.sv``.
+       No top-level run places a tag upset in a closing entry yet.
    * - R19
      - The scrubber reads the dirty log slot of word k in cycle S and decodes a double error in S+1
        (timed as the restore streamer). The sequencer sees the registered report only in S+2, and
@@ -620,7 +631,7 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        validated, and the entry's address, with no rollback, and memory ends equal to the golden
        state. An earlier version of the test flipped entries that the reference model held
        validated while the block had not yet validated them; those rolled back with cause 7 as
-       open data (see the README on errors in the close window).
+       open data, which row R18 has since changed.
    * - ``system_abort_escalate``
      - Pass. A parity error is raised 1 to 4 records ahead of a CSR write while the drain is
        busy. Where the CSR record is presented before its core halts, the rollback escalates
