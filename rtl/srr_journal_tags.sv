@@ -32,7 +32,7 @@ module srr_journal_tags
     input  srr_ring_t      [ NumContexts-1:0]      rings_i,
     output srr_tag_t       [JournalDepth-1:0]      tags_o,
     output logic           [ NumContexts-1:0]      check_open_error_o,
-    output logic           [ NumContexts-1:0]      check_error_o,
+    output logic           [ NumContexts-1:0]      check_any_entry_error_o,
     output srr_word_addr_t [ NumContexts-1:0]      check_word_addr_o,
     output logic           [JournalDepth-1:0]      repair_candidate_o,
     output logic           [ NumContexts-1:0]      state_error_o
@@ -306,12 +306,12 @@ module srr_journal_tags
   always_comb begin
     if (mode_i == MODE_SPLIT) begin
       check_open_error_o = bank_check_open;
-      check_error_o = bank_check_any;
+      check_any_entry_error_o = bank_check_any;
       check_word_addr_o = bank_check_word_addr;
       state_error_o = bank_state_error;
     end else begin
       check_open_error_o = {1'b0, |bank_check_open};
-      check_error_o = {1'b0, |bank_check_any};
+      check_any_entry_error_o = {1'b0, |bank_check_any};
       check_word_addr_o[0] = bank_check_word_addr[0] | bank_check_word_addr[1];
       check_word_addr_o[1] = '0;
       state_error_o = {1'b0, |bank_state_error};
