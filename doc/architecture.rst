@@ -328,7 +328,7 @@ goes ahead of the insert write on the entry's bank, so such a store lands either
 before the read, or in R+2 or later, after it. A landing before the read is decoded with the
 entry. A landing after the read has written new fields and check bits that the older word's
 decode must not overwrite, so the repair then writes nothing back and reports the outcome of its
-decode as usual.
+decode as usual (``a_repair_keeps_landed_fields`` in ``srr_journal_checker.sv``).
 
 A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
 only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
@@ -556,6 +556,9 @@ VP pulse ORed with the pending validate) qualifies the entries of the ring:
 * The insert decode never sees such an entry. The VP needs no store of the context reading, and
   stores of the next epoch wait at the intake until the close.
 * The drain reads only entries below ``start``, which have their validated bits set.
+
+``a_no_open_tag_report_in_close`` in ``srr_journal_checker.sv`` and ``a_closing_read_validated``
+in ``srr_forward_checker.sv`` check that no error of a closing ring is reported as open data.
 
 An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
 cycle and three cycles in the table, so with one store every four cycles the conditions never
