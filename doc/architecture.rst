@@ -333,8 +333,8 @@ decode as usual (``a_repair_keeps_landed_fields`` in ``srr_journal_checker.sv``)
 A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
 only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
 free per ring is pending. Because a repaired entry stays written, and validated or in the
-closing epoch, until its write-back, the entry cannot be freed and reallocated under it. Assertions in
-``srr_journal_checker.sv`` check this (``a_repair_keeps_allocation``,
+closing epoch, until its write-back, the entry cannot be freed and reallocated under it.
+Assertions in ``srr_journal_checker.sv`` check this (``a_repair_keeps_allocation``,
 ``a_repair_writes_own_allocation``), together with the held frees, lookups and intake. Reads that
 forwarding or the drain already had in flight use the flopped fields too, and their decoders
 correct one flipped field bit as a single error in validated data or report two as a double
