@@ -229,6 +229,7 @@ module srr_journal
   logic              [   OccupancyWidth-1:0]                      watermark_threshold;
   logic              [      NumContexts-1:0]                      tag_check_open_error;
   logic              [      NumContexts-1:0]                      tag_check_error;
+  logic              [      NumContexts-1:0]                      tag_check_validated_error;
   srr_word_addr_t    [      NumContexts-1:0]                      tag_check_word_addr;
   logic              [      NumContexts-1:0]                      state_error;
   logic              [      NumContexts-1:0]                      state_error_q;
@@ -346,6 +347,10 @@ module srr_journal
       round_robin_q <= !pick_core;
     end
   end
+
+  // Give the self-test the tag errors of entries outside the open epoch. No epoch closes while
+  // a run is busy, so these are the errors of validated entries.
+  assign tag_check_validated_error = tag_check_error & ~tag_check_open_error;
 
   // Test the tag checkers through the tag write path while the journal is empty
   srr_tag_selftest #(
