@@ -12,4 +12,6 @@ rtl/srr_journal_repair.sv
 rtl/srr_journal.sv
 rtl/sva/srr_journal_checker.sv
 rtl/sva/srr_journal_bind.sv
+rtl/sva/srr_journal_owner_checker.sv
+rtl/sva/srr_journal_owner_bind.sv
 dv/unit/journal/srr_journal_tb.sv

@@ -9,6 +9,8 @@ rtl/srr_sequencer_context.sv
 rtl/srr_sequencer.sv
 rtl/sva/srr_sequencer_checker.sv
 rtl/sva/srr_sequencer_bind.sv
+rtl/sva/srr_recovery_checker.sv
+rtl/sva/srr_recovery_bind.sv
 rtl/sva/srr_apb_regs_checker.sv
 rtl/sva/srr_apb_regs_bind.sv
 dv/unit/sequencer/srr_sequencer_tb.sv

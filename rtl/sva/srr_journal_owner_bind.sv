@@ -1,0 +1,17 @@
+// Journal word ownership checker binding
+
+// The stages are select, read, merge and write, the stores that have made their decision
+bind srr_journal srr_journal_owner_checker #(
+    .JournalDepth(JournalDepth)
+) u_journal_owner_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .mode_i(mode_q),
+    .tags_i(journal_tags_o),
+    .stage_valid_i({write_q.valid, merge_q.valid, read_q.valid, select_q.valid}),
+    .stage_allocate_i({write_q.allocate, merge_q.allocate, read_q.allocate, select_q.allocate}),
+    .stage_ring_i({write_q.ring, merge_q.ring, read_q.ring, select_q.ring}),
+    .stage_word_addr_i({
+      write_q.info.word_addr, merge_q.info.word_addr, read_q.info.word_addr, select_q.info.word_addr
+    })
+);
