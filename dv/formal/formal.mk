@@ -1,7 +1,7 @@
 # Proofs with SymbiYosys, and the same properties as concurrent SVA in Verilator
 
 FORMAL_DIR   := dv/formal
-FORMAL_TASKS := fifo skid pending ring
+FORMAL_TASKS := fifo skid pending ring journal drain recovery
 FORMAL_SIM   := $(BUILD)/formal/sim/srr_formal_sim
 FORMAL_RTL   := rtl/srr_pkg.sv rtl/srr_core_port_fifo.sv rtl/srr_mem_port_skid.sv \
                 rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv
@@ -14,15 +14,18 @@ FORMAL_SRC   := $(FORMAL_DIR)/srr_formal_tracker.sv $(FORMAL_DIR)/srr_fifo_forma
 formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
 	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed, SVA run passed"
 
-# An undecided or failed proof fails the target
+# An undecided or failed proof fails the target. The engine line tells an unbounded proof (abc
+# pdr) from a bounded one (smtbmc, to the depth in srr_proofs.sby).
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	@echo "formal: proving $*"
+	@echo "formal: running $*"
 	@rm -rf $(BUILD)/formal/$*
 	cd $(FORMAL_DIR) && sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* > /dev/null 2>&1 || true
 	@grep -q '^PASS' $(BUILD)/formal/$*/status || \
 	  { echo "formal: $* did not pass"; tail -5 $(BUILD)/formal/$*/logfile.txt; exit 1; }
-	@echo "formal: $* proved"
+	@echo "formal: $* passed, $$(grep -o 'engine_0 ([a-z0-9 ]*) returned [A-Za-z]*' \
+	  $(BUILD)/formal/$*/logfile.txt | head -1), \
+	  $$(grep -o 'Elapsed process time.*' $(BUILD)/formal/$*/logfile.txt | head -1)"
 
 $(FORMAL_SIM): $(FORMAL_RTL) $(FORMAL_SRC) $(FORMAL_DIR)/srr_formal_defs.svh
 	@mkdir -p $(BUILD)/formal/sim

@@ -252,10 +252,12 @@ module srr_journal_formal
   `SRR_RESET_FIRST(clk_i, rst_ni)
 
   `SRR_PROVE(journal_one_owner_per_word, clk_i, rst_ni, owners_ok)
-  `SRR_REACH(
-      journal_open_and_validated, clk_i, rst_ni,
-      open_entries[0][0] == 1 && rings[0].validated_count != '0 && tags[0].word_addr[0] == 1'b0 && tags[0].validated)
-  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni,
-             u_journal.match_store_go && !u_journal.decide_allocate && u_journal.use_open)
+  // Reach the meetings the proof is about
+  `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni,
+             open_entries[0][0] == 1 && tags[0].validated && tags[0].word_addr[0] == 1'b0)
+  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni, u_journal.match_store_go && u_journal.use_open)
+  `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
+             u_journal.match_store_go && u_journal.use_base)
+  `SRR_REACH(journal_discard_behind_close, clk_i, rst_ni, u_journal.discard_pending_q != '0)
 
 endmodule

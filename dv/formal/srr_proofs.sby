@@ -1,25 +1,44 @@
 [tasks]
-fifo
-skid
-pending
-ring
+fifo unbounded
+skid unbounded
+pending unbounded
+ring unbounded
+journal bounded journal_rtl
+drain bounded journal_rtl
+recovery unbounded
 
 [options]
-mode prove
-depth 10
+unbounded: mode prove
+unbounded: depth 10
+bounded: mode bmc
+journal: depth 12
+drain: depth 16
 
 [engines]
-abc pdr
+unbounded: abc pdr
+journal: smtbmc boolector
+drain: smtbmc yices
 
 [script]
 fifo: read_slang -D FORMAL -I . srr_formal_defs.svh srr_core_port_fifo.sv srr_formal_tracker.sv srr_fifo_formal.sv --top srr_fifo_formal
 skid: read_slang -D FORMAL -I . srr_formal_defs.svh srr_mem_port_skid.sv srr_formal_tracker.sv srr_skid_formal.sv --top srr_skid_formal
 pending: read_slang -D FORMAL -I . srr_pkg.sv srr_commit_pending_queue.sv srr_formal_tracker.sv srr_pending_formal.sv --top srr_pending_formal
 ring: read_slang -D FORMAL -I . srr_pkg.sv srr_journal_ring.sv srr_ring_formal.sv --top srr_ring_formal
+journal: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
+drain: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_journal.sv srr_drain_lane.sv srr_drain.sv srr_drain_formal.sv --top srr_drain_formal
+recovery: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc.sv srr_hsiao_dec.sv srr_sequencer_error_merge.sv srr_sequencer_context.sv srr_sequencer.sv srr_checkpoint_stream.sv srr_checkpoint_file_formal.sv srr_checkpoint.sv srr_recovery_formal.sv --top srr_recovery_formal
 fifo: prep -top srr_fifo_formal
 skid: prep -top srr_skid_formal
 pending: prep -top srr_pending_formal
 ring: prep -top srr_ring_formal
+journal: prep -top srr_journal_formal
+drain: prep -top srr_drain_formal
+recovery: prep -top srr_recovery_formal
+journal_rtl: flatten
+journal_rtl: formalff -declockgate
+journal_rtl: opt_clean
+journal_rtl: formalff -ff2anyinit -setundef
+recovery: flatten
 async2sync
 
 [files]
@@ -35,3 +54,31 @@ pending: ../../rtl/srr_commit_pending_queue.sv
 ring: srr_ring_formal.sv
 ring: ../../rtl/srr_pkg.sv
 ring: ../../rtl/srr_journal_ring.sv
+journal_rtl: ../../rtl/srr_pkg.sv
+recovery: ../../rtl/srr_pkg.sv
+journal_rtl: ../../rtl/srr_hsiao_pkg.sv
+recovery: ../../rtl/srr_hsiao_pkg.sv
+journal_rtl: srr_hsiao_enc_formal.sv
+journal_rtl: srr_hsiao_dec_formal.sv
+journal_rtl: srr_clock_gate_formal.sv
+journal_rtl: srr_journal_repair_formal.sv
+journal_rtl: ../../rtl/srr_journal_tags.sv
+journal_rtl: ../../rtl/srr_journal_ring.sv
+journal_rtl: ../../rtl/srr_journal_inflight.sv
+journal_rtl: ../../rtl/srr_journal_bank.sv
+journal_rtl: ../../rtl/srr_journal.sv
+journal: srr_ram_1p_formal.sv
+journal: srr_journal_formal.sv
+drain: ../../rtl/srr_ram_1p.sv
+drain: ../../rtl/srr_drain_lane.sv
+drain: ../../rtl/srr_drain.sv
+drain: srr_drain_formal.sv
+recovery: ../../rtl/srr_hsiao_enc.sv
+recovery: ../../rtl/srr_hsiao_dec.sv
+recovery: ../../rtl/srr_sequencer_error_merge.sv
+recovery: ../../rtl/srr_sequencer_context.sv
+recovery: ../../rtl/srr_sequencer.sv
+recovery: ../../rtl/srr_checkpoint_stream.sv
+recovery: ../../rtl/srr_checkpoint.sv
+recovery: srr_checkpoint_file_formal.sv
+recovery: srr_recovery_formal.sv

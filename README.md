@@ -68,7 +68,7 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
-| `make formal` | SymbiYosys proofs (`dv/formal`, engine abc pdr, unbounded) of order and no loss or duplication in the core-port FIFO and the pending-store queue (depth 4) and the memory-port skid buffer, and of the claim accounting of a journal ring of 8 entries; the same properties as concurrent SVA in Verilator on random stimulus |
+| `make formal` | The SymbiYosys proofs of `dv/formal/srr_proofs.sby` listed under "Proofs" below, and the SVA of the four queue and ring proofs in Verilator on random stimulus |
 | `make coverage` | Line and branch coverage of `rtl/*.sv` merged from the top-level runs, and the test plan's cover points (`dv/coverage/srr_cover_points.sv`); fails under 90% or on a cover point never hit. No line is excluded |
 | `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
@@ -92,6 +92,76 @@ Spike is not served by any package registry here. QEMU's RV32 system emulator st
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
 and writes the registers and the program's data region, which the testbench compares at the end
 of every program run.
+
+## Proofs
+
+`make formal` runs one SymbiYosys task per proof, in parallel, and fails on a counterexample, an
+undecided result or an error (`make formal-<task>` runs one). An unbounded proof uses abc pdr. A
+bounded proof uses smtbmc and checks every cycle from reset up to its depth, so it says nothing
+about behaviour that first appears later. Each property is also a concurrent
+assertion in a bound checker, which the unit and top-level testbenches run in Verilator.
+
+| Task | Property | Design and size | Engine | Depth | CPU time | Result |
+|---|---|---|---|---|---|---|
+| `fifo` | Order, occupancy and no loss or duplication | `srr_core_port_fifo`, depth 4 | abc pdr | unbounded | 2 s | passes |
+| `skid` | Order, hold and progress | `srr_mem_port_skid` | abc pdr | unbounded | 1 s | passes |
+| `pending` | Order and the check of every store commit | `srr_commit_pending_queue`, depth 4 | abc pdr | unbounded | 31 s | passes |
+| `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 60 s | passes |
+| `journal` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 8 entries, two word addresses, both modes | smtbmc (boolector) | 12 cycles | 45 s | passes |
+| `drain` | A memory write carries only validated bytes, each store at most once and with its newest bytes, an entry allocated after another drains after it, and a validated store has reached memory when its ring reads empty | `srr_journal` and `srr_drain`, 4 entries, two word addresses, both modes, a memory that answers B at any time with OKAY, SLVERR or DECERR | smtbmc (yices) | 16 cycles | 2 min 27 s | passes |
+| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 35 s | passes |
+
+The CPU times were measured with `make formal-<task>` on a 2-core machine that ran other jobs.
+
+The inputs are free, apart from what the specification promises of them:
+
+- Ports reserve a store only with journal space, hold at most 4 stores, accept no store behind an
+  open device store, and stay squashed from a discard until the journal has applied it (the real
+  squash lasts until the restart). In lockstep core 1 is silent. A word is a device word or not
+  for the whole trace, and so is the mode, because both change only with the journal empty.
+- A VP needs every store of the context decided and no open decode, and never meets a discard.
+- The drain proof marks two stores by a data byte of 1 and 2, the second in the ring of the
+  first, with every other byte zero. Forwarding stays idle there, since the journal proof covers
+  loads.
+- Each core of the recovery proof halts at most two cycles after abort, at any time after halt,
+  and runs again after its restart. No commit record or trap report of a core arrives while it
+  is halted, which leaves out records still in the stagger line at the halt and so only removes
+  escalations. START comes once, RESUME only when drained. Error reports and the journal and
+  port status are free.
+
+These parts are replaced by models in `dv/formal`, because the properties do not depend on them
+and the full versions make the proofs too slow:
+
+| Model | Replaces | Used in | Reason it is sound here |
+|---|---|---|---|
+| `srr_clock_gate_formal.sv` | `srr_clock_gate` | journal, drain | The latch form of the gate, which Yosys turns into an enable (`formalff -declockgate`). With enables from rising-edge logic it behaves as the falling-edge flop of the RTL gate |
+| `srr_hsiao_enc_formal.sv`, `srr_hsiao_dec_formal.sv` | The Hsiao codecs | journal, drain | No upset is injected, so every word decodes clean. The codecs have their own unit test (`make unit-hsiao`) |
+| `srr_journal_repair_formal.sv` | `srr_journal_repair` | journal, drain | A repair starts only from a tag check error, which needs an upset |
+| `srr_ram_1p_formal.sv` | `srr_ram_1p` | journal | Every read returns any value. The drain proof keeps the RAM model, because it follows the data |
+| `srr_checkpoint_file_formal.sv` | `srr_checkpoint_file` | recovery | Every read returns any code word and every flag any value, so the restore timing holds for any file contents, corrected and double errors included |
+
+The bounded depths come from cover traces of the same harnesses. In the journal proof a store
+coalesces onto an in-flight store at cycle 6, a discard waits behind a closing epoch at cycle 8,
+and a store coalesces into an open entry at cycle 9, so a depth of 12 reaches these
+meetings. An open entry beside a validated entry of the same word first appears at cycle 12, and a ring
+that wraps onto freed slots later still, so the proof does not reach them. In the drain proof
+the first marked byte reaches memory at cycle 15, so a depth of 16 checks that write for
+validation and newest bytes. An SLVERR answer first follows at cycle 16, two entries first drain
+in order at cycle 17, and a drained ring first reads empty later, so the order and no-loss
+assertions are in the proof but are not reached at this depth. The checkers below cover them in
+simulation. A depth of 13 for the journal and of 17 for the drain did not finish
+within 5 minutes.
+
+abc pdr was tried on the journal proof and did not decide it within 6 minutes.
+
+The same properties are concurrent assertions in these bound checkers, listed in
+`rtl/sva/srr_sva.f` and in the file lists of the unit testbenches:
+
+| Checker | Bound to | Assertions | Run by |
+|---|---|---|---|
+| `srr_journal_owner_checker` | `srr_journal` | No store that will allocate meets an open entry of its word and ring, or another such store. Together with `a_one_open_per_word` at the landing this is the ownership rule of the proof. Entries whose tag code fails are left out, since an upset open tag rolls back | `make unit-journal`, top-level runs |
+| `srr_drain_order_checker` | `srr_drain` | Every W beat is the next validated entry of its ring (address and strobes equal to its tag, position below `start`), and a free returns only entries already sent | `make unit-drain`, top-level runs |
+| `srr_recovery_checker` | `srr_sequencer_context` | The last core restarts within 48 cycles of the flag, counted as in the proof | `make unit-sequencer`, top-level runs |
 
 ## Measured results
 
@@ -196,6 +266,10 @@ as KNOWN without failing.
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
+| Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
+| Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches the first drained write only. SLVERR, two entries drained in order and a ring drained empty appear at cycles 16, 17 and later, so `drain_ring_order`, `drain_*_not_lost` and the second `drain_*_once` are checked in simulation only (`srr_drain_order_checker`) |
+| New checkers in the journal testbench and the top-level runs | not run | `make unit-sequencer` and `make unit-drain` pass with `srr_recovery_checker` and `srr_drain_order_checker`. `make unit-journal` and the top-level runs have not been run with the three new checkers |
+| `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 
 ## Repository
 
