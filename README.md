@@ -98,8 +98,9 @@ of every program run.
 `make formal` runs one SymbiYosys task per proof, in parallel, and fails on a counterexample, an
 undecided result or an error (`make formal-<task>` runs one). An unbounded proof uses abc pdr. A
 bounded proof uses smtbmc and checks every cycle from reset up to its depth, so it says nothing
-about behaviour that first appears later. Each property is also a concurrent
-assertion in a bound checker, which the unit and top-level testbenches run in Verilator.
+about behaviour that first appears later. The properties of the four queue and ring proofs also
+run as concurrent assertions in `make formal-sim` on random stimulus, and those of the other three
+are concurrent assertions in the bound checkers listed below.
 
 | Task | Property | Design and size | Engine | Depth | CPU time | Result |
 |---|---|---|---|---|---|---|
@@ -140,19 +141,18 @@ and the full versions make the proofs too slow:
 | `srr_ram_1p_formal.sv` | `srr_ram_1p` | journal | Every read returns any value. The drain proof keeps the RAM model, because it follows the data |
 | `srr_checkpoint_file_formal.sv` | `srr_checkpoint_file` | recovery | Every read returns any code word and every flag any value, so the restore timing holds for any file contents, corrected and double errors included |
 
-The bounded depths come from cover traces of the same harnesses. In the journal proof a store
-coalesces onto an in-flight store at cycle 6, a discard waits behind a closing epoch at cycle 8,
-and a store coalesces into an open entry at cycle 9, so a depth of 12 reaches these
-meetings. An open entry beside a validated entry of the same word first appears at cycle 12, and a ring
-that wraps onto freed slots later still, so the proof does not reach them. In the drain proof
-the first marked byte reaches memory at cycle 15, so a depth of 16 checks that write for
-validation and newest bytes. An SLVERR answer first follows at cycle 16, two entries first drain
-in order at cycle 17, and a drained ring first reads empty later, so the order and no-loss
-assertions are in the proof but are not reached at this depth. The checkers below cover them in
-simulation. A depth of 13 for the journal and of 17 for the drain did not finish
-within 5 minutes.
-
-abc pdr was tried on the journal proof and did not decide it within 6 minutes.
+The bounded depths come from cover traces of the same harnesses, with cycle 0 in reset. In the
+journal proof a store coalesces onto an in-flight store at cycle 6, a discard waits behind a
+closing epoch at cycle 8, and a store coalesces into an open entry at cycle 9, so a depth of 12
+reaches these meetings. An open entry beside a validated entry of the same word first appears at
+cycle 12, and a ring that wraps onto freed slots later still, so the proof does not reach them.
+In the drain proof the first marked byte reaches memory at cycle 15, so a depth of 16 checks
+that write for validated and newest bytes. An SLVERR answer first follows at cycle 16, two
+entries first drain in order at cycle 17, and a drained ring first reads empty later, so the
+order, once and no-loss assertions are in the proof but are not reached at this depth. The
+checkers below cover them in simulation. A journal run to a depth of 14 had not finished its
+13th cycle after 4 minutes, and a drain run to a depth of 18 had not finished its 18th cycle after
+28 minutes. abc pdr did not decide the journal proof within 6 minutes.
 
 The same properties are concurrent assertions in these bound checkers, listed in
 `rtl/sva/srr_sva.f` and in the file lists of the unit testbenches:
@@ -267,7 +267,7 @@ as KNOWN without failing.
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
 | Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
-| Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches the first drained write only. SLVERR, two entries drained in order and a ring drained empty appear at cycles 16, 17 and later, so `drain_ring_order`, `drain_*_not_lost` and the second `drain_*_once` are checked in simulation only (`srr_drain_order_checker`) |
+| Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
 | New checkers in the journal testbench and the top-level runs | not run | `make unit-sequencer` and `make unit-drain` pass with `srr_recovery_checker` and `srr_drain_order_checker`. `make unit-journal` and the top-level runs have not been run with the three new checkers |
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 
