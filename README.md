@@ -154,9 +154,9 @@ checkers below cover them in simulation. A journal run to a depth of 14 had not 
 cycle after 4 minutes, and a drain run to a depth of 18 had not finished its 18th cycle after 28
 minutes. abc pdr did not decide the journal proof within 6 minutes.
 
-The recovery proof passes with a bound of 27 cycles as well and fails with 26, so 27 cycles from
-the flag to the last restart is the worst case for cores that take the full two cycles to halt.
-`make unit-sequencer`, whose cores halt one cycle after abort, measures 25.
+The recovery proof also passes with a bound of 27 cycles and fails with 26, so within its
+environment no recovery takes more than 27 cycles from the flag to the last restart. `make
+unit-sequencer` measures 25.
 
 The same properties are concurrent assertions in these bound checkers, listed in
 `rtl/sva/srr_sva.f` and in the file lists of the unit testbenches:
