@@ -113,6 +113,7 @@ are concurrent assertions in the bound checkers listed below.
 | `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 35 s | passes |
 
 The CPU times were measured with `make formal-<task>` on a 2-core machine that ran other jobs.
+`make -j1 formal`, all seven tasks and `formal-sim`, took 361 s of CPU time there.
 
 The inputs are free, apart from what the specification promises of them:
 
