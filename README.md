@@ -273,7 +273,7 @@ as KNOWN without failing.
 | Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
 | Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
 | Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
-| New checkers in the journal testbench and the top-level runs | not run | `make unit-sequencer` and `make unit-drain` pass with `srr_recovery_checker` and `srr_drain_order_checker`. `make unit-journal` and the top-level runs have not been run with the three new checkers |
+| New checkers in the top-level runs | not run | `make unit-sequencer`, `make unit-drain` and `make unit-journal` pass with `srr_recovery_checker`, `srr_drain_order_checker` and `srr_journal_owner_checker`. The top-level runs, which bind all three through `rtl/sva/srr_sva.f`, have not been run with them |
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 
 ## Repository
