@@ -151,7 +151,7 @@ In the drain proof the first marked byte reaches memory at cycle 15, so a depth 
 that write for validated and newest bytes. An SLVERR answer first follows at cycle 16, two
 entries first drain in order at cycle 17, and a drained ring first reads empty later, so the
 order, once and no-loss assertions are in the proof but are not reached at this depth. The
-checkers below cover them in simulation. A journal run to a depth of 14 had not finished its 13th
+checkers below check them in simulation. A journal run to a depth of 14 had not finished its 13th
 cycle after 4 minutes, and a drain run to a depth of 18 had not finished its 18th cycle after 28
 minutes. abc pdr did not decide the journal proof within 6 minutes.
 
