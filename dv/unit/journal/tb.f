@@ -15,4 +15,6 @@ rtl/sva/srr_journal_checker.sv
 rtl/sva/srr_journal_bind.sv
 rtl/sva/srr_tag_selftest_checker.sv
 rtl/sva/srr_tag_selftest_bind.sv
+rtl/sva/srr_journal_owner_checker.sv
+rtl/sva/srr_journal_owner_bind.sv
 dv/unit/journal/srr_journal_tb.sv
