@@ -106,6 +106,7 @@ module srr_drain_formal
       .journal_forward_lookup_valid_o   (),
       .journal_forward_lookup_o         (),
       .journal_forward_lookup_match_o   (),
+      .journal_forward_closing_o        (),
       .forward_journal_lookup_ready_i   (1'b1),
       .forward_journal_read_valid_i     ('0),
       .forward_journal_read_slot_i      ('0),
@@ -133,6 +134,8 @@ module srr_drain_formal
       .apb_journal_selftest_i           ('0),
       .journal_apb_selftest_merge_o     (),
       .journal_apb_selftest_repair_o    (),
+      .apb_journal_tag_start_i          (1'b0),
+      .journal_apb_tag_status_o         (),
       .journal_apb_occupancy_o          ()
   );
 
