@@ -651,6 +651,74 @@ module srr_checkpoint_tb;
     expect_errors("restore after the scrub rollback", 0, 0, 0, 0, 0);
   endtask
 
+  // Lockstep. The scrubber of file 1 decodes a double error in a dirty log slot in the same cycle
+  // as the scrubber of file 0 decodes a single error. The log error must still roll back, so it
+  // must be reported before the first VP that the sequencer would take after it.
+  task automatic test_scrub_pair();
+    int word = 17;
+    int neighbour;
+    int neighbour_word;
+    bit neighbour_checkpoint;
+    int address;
+    bit log_slot;
+    bit taken;
+    bit reported;
+    logic [CheckpointCodeWidth-1:0] mask = (39'h1 << 6) | (39'h1 << 25);
+
+    // Make every word dirty, so that any slot that file 0 scrubs is live
+    for (int rd = 1; rd < Words; rd++) begin
+      queue_commit(0, make_commit(5'(rd), 32'h2200_0000 | rd, 32'h600 + 4 * rd));
+      tick();
+    end
+    idle(2);
+    seen_error.delete();
+    seen_error_context.delete();
+
+    // Double error in the log slot of file 1, single error in the slot file 0 reads with it
+    log_slot = !probe_select[1][word];
+    address  = error_address(1, word, 0);
+    inject(1, word, 0, mask);
+    await_scrub(1, word, log_slot);
+    neighbour = (int'(probe_scrub_position[0]) + 1) % (2 * Words);
+    neighbour_word = neighbour / 2;
+    neighbour_checkpoint = 1'(neighbour % 2) == probe_select[0][neighbour_word];
+    inject(0, neighbour_word, neighbour_checkpoint, 39'h1 << 9);
+    $display("checkpoint: file 1 scrubs the log slot of word %0d, file 0 word %0d slot %0d",
+             word, neighbour_word, neighbour % 2);
+    tick();
+
+    // Ask for a VP in every cycle from the decode cycle on, as a pending trigger does
+    taken = 0;
+    reported = 0;
+    for (int attempt = 0; attempt < 6 && !taken; attempt++) begin
+      try_vp(0, taken);
+      foreach (seen_error[index]) begin
+        if (seen_error[index].addr == AddrWidth'(address) && !seen_error[index].validated) begin
+          reported = 1;
+        end
+      end
+      if (error[0].valid && error[0].addr == AddrWidth'(address) && !error[0].validated) begin
+        reported = 1;
+      end
+      $display("checkpoint: attempt %0d scrub busy %0b error %0b addr %h validated %0b vp %0b",
+               attempt, scrub_busy[0], error[0].valid, error[0].addr, error[0].validated, taken);
+    end
+    if (!reported) begin
+      fail($sformatf("double error in the dirty log slot %h of file 1 not reported before the VP",
+                     address));
+    end
+
+    // Show what the lost error becomes once the VP has made the slot checkpoint data
+    idle(4 * Words + 4);
+    foreach (seen_error[index]) begin
+      $display("checkpoint: reported ctx %0d validated %0b uncorrectable %0b addr %h",
+               seen_error_context[index], seen_error[index].validated,
+               seen_error[index].uncorrectable, seen_error[index].addr);
+    end
+    seen_error.delete();
+    seen_error_context.delete();
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -737,6 +805,13 @@ module srr_checkpoint_tb;
     cfg.mode = MODE_LOCKSTEP;
     restore_and_wait(0, 1'b1);
     expect_errors("lockstep boot", 0, 0, 0, 0, 0);
+
+    // Known failure, run with +scrub_pair (make known)
+    if ($test$plusargs("scrub_pair")) begin
+      $display("checkpoint: lockstep scrub pair");
+      cfg.mode = MODE_LOCKSTEP;
+      test_scrub_pair();
+    end
 
     $display("checkpoint: %0d cycle checks", checks / 2);
     if (failures == 0) $display("checkpoint: PASS");
