@@ -9,6 +9,18 @@ after the VP, the drain stop in the error-flag cycle with withheld restarts, and
 on the journal tags), each of which has a row of its own. Where the RTL does not have the fix
 yet, the row says so.
 
+Rows from R26 on come from a review of the fixes made after that review: the memory port's AW
+hold after a stop and its W allowance, the drain stop on a trap-window escalation and the
+withheld restarts, the discard held over a waiting epoch close, the scrub verdict in the VP
+conditions, the newest-entry check of forwarding and the withheld mirrored responses in lockstep,
+and then the classing of errors in a closing epoch's entries as validated. The RTL of each change
+was worked through cycle by cycle on cases that make requests meet on one entry, word or queue
+in the same or adjacent cycles, with stops and escalations against a memory that holds AWREADY
+low, rollbacks whose discard meets a waiting close, VPs in the scrub read and decode cycles, and
+upsets that land in the VP cycle or in the close window. A row is added only for a fault that a
+run shows. The changes in which no fault was found are listed, with the cases worked and the runs
+made, under `Changes without a finding`_.
+
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
 make targets. The results quoted are those of the runs listed under `Runs`_.
@@ -498,6 +510,80 @@ Findings
        flags in a result register. Add one tag checker to ``make selftest-coverage``, counted once
        per entry, and mask the tag reports while self-test is on.
      - No test yet. ``make selftest-coverage`` has no tag checker in its fault list.
+   * - R26
+     - Reviewed change, scrub verdict in the VP conditions (R19). Lockstep, with every checkpoint
+       word dirty. In cycle S the scrubber of file 1 reads the log slot of word 17, which holds a
+       double error, and the scrubber of file 0 reads a slot with a single error. Both decode in
+       S+1. The verdict holds off the VP of S+1, but ``srr_checkpoint.sv`` merges the reports of
+       the two files into one and takes file 1's only when it is uncorrectable and file 0's is
+       not, so in S+2 the sequencer sees only the corrected error of file 0. The VP of S+3 makes
+       the corrupted slot the checkpoint of word 17, and the scrubber later reports it twice as an
+       uncorrectable error in validated data, which escalates. The interface specification says
+       that a double error in a dirty log slot always rolls back.
+     - Low
+     - Not fixed yet. The merge of the two files in lockstep should rank the reports as the
+       streamer ranks its two ports: an uncorrectable error first, then an error in a log slot,
+       then a corrected one. The corrected error of the other file is then not counted in that
+       cycle, but its correction is still written back. Two upsets must be decoded in the same
+       cycle, and the outcome is an escalation, not wrong data.
+     - ``make -C dv/unit/checkpoint known`` (case ``test_scrub_pair``, plusarg ``+scrub_pair``)
+       fails: the VP is held in S+1, the only report in S+2 is the corrected one at address
+       0x11, the VP is taken in S+3, and address 0x71 is later reported validated and
+       uncorrectable. ``make unit-checkpoint`` does not run the case and passes.
+
+Changes without a finding
+-------------------------
+
+The review found no failing case in these changes. The table names the cases that were worked
+through in the RTL and the runs made on them. A case listed here was traced, not simulated,
+unless a run is named.
+
+.. list-table:: Changes reviewed without a finding
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Change
+     - Cases worked through
+     - Runs
+   * - Memory port AW hold and W allowance (``srr_mem_port.sv``)
+     - AWREADY low at a stop with one AW presented and one queued behind it, memory taking the
+       presented AW in the stop cycle and in a later stop cycle, an empty slice at the stop, a
+       one-cycle rollback stop and a lasting escalation stop, back-to-back AWs after a handshake,
+       a memory that waits for WVALID before AWREADY, and the width of the beat count at 8
+       writes outstanding of 4 beats. AWVALID and WVALID never fall without a handshake, and no
+       W beat passes the beats of the presented AWs.
+     - ``containment_ecc`` passes
+   * - Drain stop on a trap-window escalation and withheld restarts (``srr_sequencer.sv``,
+       ``srr_sequencer_context.sv``, ``srr_drain.sv``)
+     - A SYSTEM record of core 0 in the stagger line when a rollback is flagged, one retired by
+       core 1 during the abort, the stop running without a gap from the report into
+       ``escalated_q``, split mode with the other context escalating, and a second error in the
+       cycle before, in and after core 0's restart in lockstep.
+     - ``system_abort_escalate`` and ``full_journal_error`` pass
+   * - Discard held over a waiting close (``srr_journal.sv``)
+     - The discard arriving before, in and after the close cycle, a store of the next epoch
+       picked in the close cycle, the port squash and the discard starting in the same cycle, an
+       in-flight entry at the close, a free in the cycle of the held discard, and the claims of
+       stores dropped at the port.
+     - ``device_second_store`` passes
+   * - Newest-entry check of forwarding (``srr_forward.sv``, ``srr_forward_select.sv``)
+     - A load held in the match stage across a VP, a discard and a free, a store of the next
+       epoch decided in the close cycle, device entries, and both rings holding the same word in
+       split mode. No case without an upset gives two newest validated matches.
+     - None
+   * - Withheld mirrored responses (``srr_lockstep_axi.sv``)
+     - B and R timing against the owed queues when the cores agree, a core 1 that skips a write
+       with one AXI ID, the squash answers and the hand-over to port 1, and the fill of the
+       stagger line after a switch to lockstep.
+     - ``lockstep_load_address`` passes
+   * - Close-window classing of journal errors (``srr_journal.sv``, ``srr_journal_tags.sv``,
+       ``srr_journal_repair.sv``, ``srr_forward_bank.sv``)
+     - A tag check error found in the cycle before the VP, in the VP cycle and during a waiting
+       close, a repair read met by a closing store that lands before, with and after the read,
+       a load of the next epoch reading a closing entry, an open read requested in the cycle
+       after the VP, and the hold of the single match stage in split mode while the other ring
+       rolls back.
+     - ``close_window_error`` passes on the design before the change
 
 Runs
 ----
