@@ -530,6 +530,29 @@ Findings
        fails: the VP is held in S+1, the only report in S+2 is the corrected one at address
        0x11, the VP is taken in S+3, and address 0x71 is later reported validated and
        uncorrectable. ``make unit-checkpoint`` does not run the case and passes.
+   * - R27
+     - Reviewed changes, the VP held off by an open tag that fails its check, and the classing of
+       errors in a closing epoch as validated, taken together. The first adds the tag array's
+       open check error to the journal's busy decode, which is a VP condition. The second reports
+       that open check error only while the ring's closing bit is low, and forms the closing bit
+       from the VP pulse ORed with the pending validate. Merged, the VP of each context depends
+       on itself with no flop between: ``conditions`` and ``vp_o`` in
+       ``srr_sequencer_context.sv``, ``validate_request`` and ``journal_seq_decode_busy_o`` in
+       ``srr_journal.sv``, ``bank_closing`` and ``bank_check_open`` in ``srr_journal_tags.sv``.
+       When an open tag first fails its check in a cycle with a trigger pending and every other
+       condition met, a taken VP (the error is classed validated and repaired, or escalates) and
+       a held VP (the error rolls the epoch back) are both consistent. The two changes also
+       specify these two different outcomes for that cycle in the interface specification. Each
+       change elaborates clean alone, and the RTL merges with no conflict.
+     - High
+     - Not fixed yet. One rule must be chosen before both changes land. Holding the VP off is
+       the simpler one: no VP is then taken in a cycle in which an open tag fails its check, so
+       the tag array's closing bit can be the pending validate alone, which breaks the loop. The
+       Journal errors at a VP section then has to say that a tag error found in the VP cycle
+       holds that VP off and rolls back.
+     - ``scripts/elab_check.sh`` (``make elab``, JournalDepth 32) on the merge of the two changes
+       fails with two logic loops, one per ring, through the lines above. It passes on each
+       change alone.
 
 Changes without a finding
 -------------------------
