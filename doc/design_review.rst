@@ -550,9 +550,9 @@ Findings
        the tag array's closing bit can be the pending validate alone, which breaks the loop. The
        Journal errors at a VP section then has to say that a tag error found in the VP cycle
        holds that VP off and rolls back.
-     - ``scripts/elab_check.sh`` (``make elab``, JournalDepth 32) on the merge of the two changes
-       fails with two logic loops, one per ring, through the lines above. It passes on each
-       change alone.
+     - ``scripts/elab_check.sh`` (``make elab``) on the merge of the two changes fails at
+       JournalDepth 32 and 128 with two logic loops, one per ring, through the lines above. At
+       JournalDepth 32 it passes on each change alone.
 
 Changes without a finding
 -------------------------
@@ -599,14 +599,24 @@ unless a run is named.
        with one AXI ID, the squash answers and the hand-over to port 1, and the fill of the
        stagger line after a switch to lockstep.
      - ``lockstep_load_address`` passes
-   * - Close-window classing of journal errors (``srr_journal.sv``, ``srr_journal_tags.sv``,
-       ``srr_journal_repair.sv``, ``srr_forward_bank.sv``)
+   * - Close-window classing of journal errors, on its own (``srr_journal.sv``,
+       ``srr_journal_tags.sv``, ``srr_journal_repair.sv``, ``srr_forward_bank.sv``)
      - A tag check error found in the cycle before the VP, in the VP cycle and during a waiting
        close, a repair read met by a closing store that lands before, with and after the read,
        a load of the next epoch reading a closing entry, an open read requested in the cycle
-       after the VP, and the hold of the single match stage in split mode while the other ring
-       rolls back.
-     - ``close_window_error`` passes on the design before the change
+       after the VP, a second VP while the close waits, and the hold of the single match stage
+       in split mode while the other ring rolls back. Together with the next change it forms
+       the loop of R27.
+     - ``close_window_error``, ``tag_repair_top`` and ``campaign_ci`` pass on the change
+   * - VP held off by an open tag that fails its check, and ``a_one_open_per_word`` left to
+       entries whose tag code holds, on their own (``srr_journal.sv``,
+       ``srr_journal_checker.sv``)
+     - An upset first checked in the cycle of a pending trigger, in the close window and while
+       another rollback has just started, a store whose intake compare meets the flipped tag and
+       two open matches (it is dropped at the select stage by the discard two cycles after the
+       upset), and the assertion without an upset, where every tag holds its code and the check
+       is unchanged. Together with the previous change it forms the loop of R27.
+     - See `Runs`_
 
 Runs
 ----
