@@ -575,7 +575,7 @@ unless a run is named.
        a memory that waits for WVALID before AWREADY, and the width of the beat count at 8
        writes outstanding of 4 beats. AWVALID and WVALID never fall without a handshake, and no
        W beat passes the beats of the presented AWs.
-     - ``containment_ecc`` passes
+     - ``make unit-drain`` and ``containment_ecc`` pass
    * - Drain stop on a trap-window escalation and withheld restarts (``srr_sequencer.sv``,
        ``srr_sequencer_context.sv``, ``srr_drain.sv``)
      - A SYSTEM record of core 0 in the stagger line when a rollback is flagged, one retired by
@@ -588,7 +588,7 @@ unless a run is named.
        picked in the close cycle, the port squash and the discard starting in the same cycle, an
        in-flight entry at the close, a free in the cycle of the held discard, and the claims of
        stores dropped at the port.
-     - ``device_second_store`` passes
+     - ``make unit-journal`` and ``device_second_store`` pass
    * - Newest-entry check of forwarding (``srr_forward.sv``, ``srr_forward_select.sv``)
      - A load held in the match stage across a VP, a discard and a free, a store of the next
        epoch decided in the close cycle, device entries, and both rings holding the same word in
@@ -616,7 +616,7 @@ unless a run is named.
        two open matches (it is dropped at the select stage by the discard two cycles after the
        upset), and the assertion without an upset, where every tag holds its code and the check
        is unchanged. Together with the previous change it forms the loop of R27.
-     - See `Runs`_
+     - ``campaign_ci``, ``tag_repair_top`` and ``close_window_error`` pass on the change
 
 Runs
 ----
@@ -751,5 +751,14 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        2 cycles after the VP, are corrected (CNT_CORRECTED, cause 5 validated, no rollback,
        golden memory) or escalate (cause 6 validated, no AW after the flag). In split mode the
        upset 1 cycle after the VP hits an entry that the block has not yet validated.
+
+The review of the later changes (rows from R26 on) made these runs of its own. On the design as
+it stands, ``make unit-drain``, ``make unit-journal`` and ``make unit-checkpoint`` pass, and
+``make -C dv/unit/checkpoint known`` fails on R26. The top-level runs ``containment_ecc``,
+``device_second_store``, ``system_abort_escalate``, ``close_window_error``,
+``full_journal_error`` and ``lockstep_load_address`` pass. ``close_window_error``,
+``tag_repair_top`` and ``campaign_ci`` pass on the close-window change and on the open-tag change,
+each on its own. ``scripts/elab_check.sh`` passes on each of those two changes at JournalDepth 32
+and fails on their merge (R27).
 
 ``make pnr`` has not been run for this table.
