@@ -181,7 +181,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Later design changes | reviewed | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) had one too, from row R26 on. It found one fault with a failing unit case (R26, below) and lists the cases worked through the other changes |
+| Later design changes | reviewed | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) had one too, from row R26 on. It found one fault with a failing unit case (R26, below) and lists the cases worked through the other changes. The same review found that the VP hold on an open tag check error and the classing of errors in a closing epoch as validated form a combinational loop once both are merged (R27), which `make elab` reports |
 | `make -C dv/unit/checkpoint known` (`test_scrub_pair`) | failing test | In lockstep, a double error in a dirty log slot of file 1 decoded in the same cycle as a single error of file 0 is dropped by the merge of the two files' reports, so the VP is taken two cycles later and the error later escalates instead of rolling back (row R26). Run outside `make unit-checkpoint` |
 | Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
 | Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
