@@ -683,8 +683,8 @@ module srr_checkpoint_tb;
     neighbour_word = neighbour / 2;
     neighbour_checkpoint = 1'(neighbour % 2) == probe_select[0][neighbour_word];
     inject(0, neighbour_word, neighbour_checkpoint, 39'h1 << 9);
-    $display("checkpoint: file 1 scrubs the log slot of word %0d, file 0 word %0d slot %0d",
-             word, neighbour_word, neighbour % 2);
+    $display("checkpoint: file 1 scrubs the log slot of word %0d, file 0 word %0d slot %0d", word,
+             neighbour_word, neighbour % 2);
     tick();
 
     // Ask for a VP in every cycle from the decode cycle on, as a pending trigger does
@@ -704,8 +704,8 @@ module srr_checkpoint_tb;
                attempt, scrub_busy[0], error[0].valid, error[0].addr, error[0].validated, taken);
     end
     if (!reported) begin
-      fail($sformatf("double error in the dirty log slot %h of file 1 not reported before the VP",
-                     address));
+      fail($sformatf(
+           "double error in the dirty log slot %h of file 1 not reported before the VP", address));
     end
 
     // Show what the lost error becomes once the VP has made the slot checkpoint data
