@@ -13,7 +13,9 @@ Rows from R26 on come from a review of the fixes made after that review: the mem
 hold after a stop and its W allowance, the drain stop on a trap-window escalation and the
 withheld restarts, the discard held over a waiting epoch close, the scrub verdict in the VP
 conditions, the newest-entry check of forwarding and the withheld mirrored responses in lockstep,
-and then the classing of errors in a closing epoch's entries as validated. The RTL of each change
+and then two journal changes: the classing of errors in a closing epoch's entries as validated,
+and the VP held off by an open tag that fails its check with ``a_one_open_per_word`` left to
+entries whose tag code holds. The RTL of each change
 was worked through cycle by cycle on cases that make requests meet on one entry, word or queue
 in the same or adjacent cycles, with stops and escalations against a memory that holds AWREADY
 low, rollbacks whose discard meets a waiting close, VPs in the scrub read and decode cycles, and
