@@ -9,19 +9,18 @@ after the VP, the drain stop in the error-flag cycle with withheld restarts, and
 on the journal tags), each of which has a row of its own. Where the RTL does not have the fix
 yet, the row says so.
 
-Rows from R26 on come from a review of the fixes made after that review: the memory port's AW
-hold after a stop and its W allowance, the drain stop on a trap-window escalation and the
-withheld restarts, the discard held over a waiting epoch close, the scrub verdict in the VP
-conditions, the newest-entry check of forwarding and the withheld mirrored responses in lockstep,
-and then two journal changes: the classing of errors in a closing epoch's entries as validated,
-and the VP held off by an open tag that fails its check with ``a_one_open_per_word`` left to
-entries whose tag code holds. The RTL of each change
-was worked through cycle by cycle on cases that make requests meet on one entry, word or queue
-in the same or adjacent cycles, with stops and escalations against a memory that holds AWREADY
-low, rollbacks whose discard meets a waiting close, VPs in the scrub read and decode cycles, and
-upsets that land in the VP cycle or in the close window. A row is added only for a fault that a
-run shows. The changes in which no fault was found are listed, with the cases worked and the runs
-made, under `Changes without a finding`_.
+Rows from R26 on come from a review of the fixes made after that review: the memory port's AW hold
+after a stop and its W allowance, the drain stop on a trap-window escalation and the withheld
+restarts, the discard held over a waiting epoch close, the scrub verdict in the VP conditions, the
+newest-entry check of forwarding and the withheld mirrored responses in lockstep, and then two
+journal changes: the classing of errors in a closing epoch's entries as validated, and the VP held
+off by an open tag that fails its check with ``a_one_open_per_word`` left to entries whose tag code
+holds. The RTL of each change was worked through cycle by cycle on cases that make requests meet on
+one entry, word or queue in the same or adjacent cycles, with stops and escalations against a memory
+that holds AWREADY low, rollbacks whose discard meets a waiting close, VPs in the scrub read and
+decode cycles, and upsets that land in the VP cycle or in the close window. A row is added only for
+a fault that a run shows. The changes in which no fault was found are listed, with the cases worked
+and the runs made, under `Changes without a finding`_.
 
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
