@@ -9,6 +9,19 @@ after the VP, the drain stop in the error-flag cycle with withheld restarts, and
 on the journal tags), each of which has a row of its own. Where the RTL does not have the fix
 yet, the row says so.
 
+Rows from R26 on come from a review of the fixes made after that review: the memory port's AW hold
+after a stop and its W allowance, the drain stop on a trap-window escalation and the withheld
+restarts, the discard held over a waiting epoch close, the scrub verdict in the VP conditions, the
+newest-entry check of forwarding and the withheld mirrored responses in lockstep, and then two
+journal changes: the classing of errors in a closing epoch's entries as validated, and the VP held
+off by an open tag that fails its check with ``a_one_open_per_word`` left to entries whose tag code
+holds. The RTL of each change was worked through cycle by cycle on cases that make requests meet on
+one entry, word or queue in the same or adjacent cycles, with stops and escalations against a memory
+that holds AWREADY low, rollbacks whose discard meets a waiting close, VPs in the scrub read and
+decode cycles, and upsets that land in the VP cycle or in the close window. A row is added only for
+a fault that a run shows. The changes in which no fault was found are listed, with the cases worked
+and the runs made, under `Changes without a finding`_.
+
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
 make targets. The results quoted are those of the runs listed under `Runs`_.
@@ -517,6 +530,113 @@ Findings
        and the listed tags checked. ``make selftest-coverage``: 98.37% of the faults of the tag
        checker, counted for 128 entries, 65.33% of the tag error reduction and 95.69% of its
        word-address cones, 96.80% over all checkers.
+   * - R26
+     - Reviewed change, scrub verdict in the VP conditions (R19). Lockstep, with every checkpoint
+       word dirty. In cycle S the scrubber of file 1 reads the log slot of word 17, which holds a
+       double error, and the scrubber of file 0 reads a slot with a single error. Both decode in
+       S+1. The verdict holds off the VP of S+1, but ``srr_checkpoint.sv`` merges the reports of
+       the two files into one and takes file 1's only when it is uncorrectable and file 0's is
+       not, so in S+2 the sequencer sees only the corrected error of file 0. The VP of S+3 makes
+       the corrupted slot the checkpoint of word 17, and the scrubber later reports it twice as an
+       uncorrectable error in validated data, which escalates. The interface specification says
+       that a double error in a dirty log slot always rolls back.
+     - Low
+     - Not fixed yet. The merge of the two files in lockstep should rank the reports as the
+       streamer ranks its two ports: an uncorrectable error first, then an error in a log slot,
+       then a corrected one. The corrected error of the other file is then not counted in that
+       cycle, but its correction is still written back. Two upsets must be decoded in the same
+       cycle, and the outcome is an escalation, not wrong data.
+     - ``make -C dv/unit/checkpoint known`` (case ``test_scrub_pair``, plusarg ``+scrub_pair``)
+       fails: the VP is held in S+1, the only report in S+2 is the corrected one at address
+       0x11, the VP is taken in S+3, and address 0x71 is later reported validated and
+       uncorrectable. ``make unit-checkpoint`` does not run the case and passes.
+   * - R27
+     - Reviewed changes, the VP held off by an open tag that fails its check, and the classing of
+       errors in a closing epoch as validated, taken together. The first adds the tag array's
+       open check error to the journal's busy decode, which is a VP condition. The second reports
+       that open check error only while the ring's closing bit is low, and forms the closing bit
+       from the VP pulse ORed with the pending validate. Merged, the VP of each context depends
+       on itself with no flop between: ``conditions`` and ``vp_o`` in
+       ``srr_sequencer_context.sv``, ``validate_request`` and ``journal_seq_decode_busy_o`` in
+       ``srr_journal.sv``, ``bank_closing`` and ``bank_check_open`` in ``srr_journal_tags.sv``.
+       When an open tag first fails its check in a cycle with a trigger pending and every other
+       condition met, a taken VP (the error is classed validated and repaired, or escalates) and
+       a held VP (the error rolls the epoch back) are both consistent. The two changes also
+       specify these two different outcomes for that cycle in the interface specification. Each
+       change elaborates clean alone, and the RTL merges with no conflict.
+     - High
+     - Not fixed yet. One rule must be chosen before both changes land. Holding the VP off is
+       the simpler one: no VP is then taken in a cycle in which an open tag fails its check, so
+       the tag array's closing bit can be the pending validate alone, which breaks the loop. The
+       Journal errors at a VP section then has to say that a tag error found in the VP cycle
+       holds that VP off and rolls back.
+     - ``scripts/elab_check.sh`` (``make elab``) on the merge of the two changes fails at
+       JournalDepth 32 and 128 with two logic loops, one per ring, through the lines above. At
+       JournalDepth 32 it passes on each change alone.
+
+Changes without a finding
+-------------------------
+
+The review found no failing case in these changes. The table names the cases that were worked
+through in the RTL and the runs made on them. A case listed here was traced, not simulated,
+unless a run is named.
+
+.. list-table:: Changes reviewed without a finding
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Change
+     - Cases worked through
+     - Runs
+   * - Memory port AW hold and W allowance (``srr_mem_port.sv``)
+     - AWREADY low at a stop with one AW presented and one queued behind it, memory taking the
+       presented AW in the stop cycle and in a later stop cycle, an empty slice at the stop, a
+       one-cycle rollback stop and a lasting escalation stop, back-to-back AWs after a handshake,
+       a memory that waits for WVALID before AWREADY, and the width of the beat count at 8
+       writes outstanding of 4 beats. AWVALID and WVALID never fall without a handshake, and no
+       W beat passes the beats of the presented AWs.
+     - ``make unit-drain`` and ``containment_ecc`` pass
+   * - Drain stop on a trap-window escalation and withheld restarts (``srr_sequencer.sv``,
+       ``srr_sequencer_context.sv``, ``srr_drain.sv``)
+     - A SYSTEM record of core 0 in the stagger line when a rollback is flagged, one retired by
+       core 1 during the abort, the stop running without a gap from the report into
+       ``escalated_q``, split mode with the other context escalating, and a second error in the
+       cycle before, in and after core 0's restart in lockstep.
+     - ``system_abort_escalate`` and ``full_journal_error`` pass
+   * - Discard held over a waiting close (``srr_journal.sv``)
+     - The discard arriving before, in and after the close cycle, a store of the next epoch
+       picked in the close cycle, the port squash and the discard starting in the same cycle, an
+       in-flight entry at the close, a free in the cycle of the held discard, and the claims of
+       stores dropped at the port.
+     - ``make unit-journal`` and ``device_second_store`` pass
+   * - Newest-entry check of forwarding (``srr_forward.sv``, ``srr_forward_select.sv``)
+     - A load held in the match stage across a VP, a discard and a free, a store of the next
+       epoch decided in the close cycle, device entries, and both rings holding the same word in
+       split mode. No case without an upset gives two newest validated matches.
+     - None
+   * - Withheld mirrored responses (``srr_lockstep_axi.sv``)
+     - B and R timing against the owed queues when the cores agree, a core 1 that skips a write
+       with one AXI ID, the squash answers and the hand-over to port 1, and the fill of the
+       stagger line after a switch to lockstep.
+     - ``lockstep_load_address`` passes
+   * - Close-window classing of journal errors, on its own (``srr_journal.sv``,
+       ``srr_journal_tags.sv``, ``srr_journal_repair.sv``, ``srr_forward_bank.sv``)
+     - A tag check error found in the cycle before the VP, in the VP cycle and during a waiting
+       close, a repair read met by a closing store that lands before, with and after the read,
+       a load of the next epoch reading a closing entry, an open read requested in the cycle
+       after the VP, a second VP while the close waits, and the hold of the single match stage
+       in split mode while the other ring rolls back. Together with the next change it forms
+       the loop of R27.
+     - ``close_window_error``, ``tag_repair_top`` and ``campaign_ci`` pass on the change
+   * - VP held off by an open tag that fails its check, and ``a_one_open_per_word`` left to
+       entries whose tag code holds, on their own (``srr_journal.sv``,
+       ``srr_journal_checker.sv``)
+     - An upset first checked in the cycle of a pending trigger, in the close window and while
+       another rollback has just started, a store whose intake compare meets the flipped tag and
+       two open matches (it is dropped at the select stage by the discard two cycles after the
+       upset), and the assertion without an upset, where every tag holds its code and the check
+       is unchanged. Together with the previous change it forms the loop of R27.
+     - ``campaign_ci``, ``tag_repair_top`` and ``close_window_error`` pass on the change
 
 Runs
 ----
@@ -659,5 +779,14 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        2 cycles after the VP, are corrected (CNT_CORRECTED, cause 5 validated, no rollback,
        golden memory) or escalate (cause 6 validated, no AW after the flag). In split mode the
        upset 1 cycle after the VP hits an entry that the block has not yet validated.
+
+The review of the later changes (rows from R26 on) made these runs of its own. On the design as
+it stands, ``make unit-drain``, ``make unit-journal`` and ``make unit-checkpoint`` pass, and
+``make -C dv/unit/checkpoint known`` fails on R26. The top-level runs ``containment_ecc``,
+``device_second_store``, ``system_abort_escalate``, ``close_window_error``,
+``full_journal_error`` and ``lockstep_load_address`` pass. ``close_window_error``,
+``tag_repair_top`` and ``campaign_ci`` pass on the close-window change and on the open-tag change,
+each on its own. ``scripts/elab_check.sh`` passes on each of those two changes at JournalDepth 32
+and fails on their merge (R27).
 
 ``make pnr`` has not been run for this table.

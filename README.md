@@ -258,7 +258,8 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Later design changes | reviewed on paper only | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses, the classing of errors in the closing epoch as errors in validated data with the request hold on any tag check error) and the tag self-test that answers R25 have not had one |
+| Later design changes | reviewed | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) had one too, from row R26 on. It found one fault with a failing unit case (R26, below) and lists the cases worked through the other changes. The same review found that the VP hold on an open tag check error and the classing of errors in a closing epoch as validated form a combinational loop once both are merged (R27), which `make elab` reports |
+| `make -C dv/unit/checkpoint known` (`test_scrub_pair`) | failing test | In lockstep, a double error in a dirty log slot of file 1 decoded in the same cycle as a single error of file 0 is dropped by the merge of the two files' reports, so the VP is taken two cycles later and the error later escalates instead of rolling back (row R26). Run outside `make unit-checkpoint` |
 | Validated half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, so the OR of validated tag errors that holds a ring's requests sees no error during the run. Its stuck-at-0 faults are not detected, and neither is a stuck repair request of an entry. `make selftest-coverage` counts them as undetected |
 | Tag fault model restates the reduction | weakness found by reasoning | `dv/fault/srr_fault_tag_checks.sv` restates the per-bank reduction of `srr_journal_tags.sv`, which has no module of its own. Nothing checks that the two stay equal, so a change to the reduction must be made in both files |
 | Tag self-test at the top level and in synthesis | not run | The top-level test of the tag self-test registers is written separately from the specification and is not part of this landing. `make synth` has not been run since the tag self-test was added, so its cells and the timing of the landing multiplexer and the check-bit XOR ahead of the tag flops are not measured |
