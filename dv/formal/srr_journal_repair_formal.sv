@@ -16,6 +16,7 @@ module srr_journal_repair
     input  logic            [    NumBanks-1:0]                      read_grant_i,
     input  logic            [    NumBanks-1:0][JournalRamWidth-1:0] ram_rdata_i,
     input  logic                                                    write_block_i,
+    input  srr_slot_t                                               land_slot_i,
     output logic                                                    write_valid_o,
     output srr_slot_t                                               write_slot_o,
     output srr_word_addr_t                                          write_word_addr_o,
@@ -45,6 +46,6 @@ module srr_journal_repair
 
   logic unused_inputs;
   assign unused_inputs = ^{clk_i, rst_ni, mode_i, candidate_i, tags_i, read_grant_i, ram_rdata_i,
-                           write_block_i, report_taken_i, selftest_i};
+                           write_block_i, land_slot_i, report_taken_i, selftest_i};
 
 endmodule
