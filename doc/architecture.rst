@@ -291,7 +291,10 @@ trees of the error reports. The report of an open entry is registered in the jou
 stage, while the repair request of a validated entry holds the ring's requests in the same cycle.
 
 A check error in an open entry is reported as an error in open data in each cycle until the
-rollback discards the entry. A check error in a validated entry starts a repair in
+rollback discards the entry. The journal also counts it as a busy decode of an open entry, which
+holds off a VP of the context. The report is registered, so without this a VP in the cycle of the
+upset would validate the flipped entry, and a flip of two field bits would then escalate in the
+repair instead of rolling back. A check error in a validated entry starts a repair in
 ``srr_journal_repair.sv``, one entry at a time, the lowest slot first. R below is the first cycle
 in which the flipped tag is visible.
 
@@ -512,7 +515,7 @@ The triggers are:
 The conditions are:
 
 * no store of the context in the core-port queues or in the journal's match stage,
-* no decode of an open entry busy in the journal or forwarding,
+* no decode of an open entry busy in the journal or forwarding, and no open tag failing its check,
 * no double error decoded by the scrubber in a dirty log slot of the context,
 * the pending-store queues empty after this cycle's pop,
 * no error report of the context and no escalation in this cycle.

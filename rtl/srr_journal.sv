@@ -879,10 +879,13 @@ module srr_journal
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_status
     assign journal_seq_insert_idle_o[ring] = !(match_q.valid && match_q.write &&
         (match_q.ring == 1'(ring)));
+
+    // Count an open tag that fails its check as a busy decode. Its report is registered, and a
+    // VP in the cycle of the upset would validate the flipped entry before the rollback.
     assign journal_seq_decode_busy_o[ring] =
         (select_q.valid && select_q.read && (select_q.ring == 1'(ring))) ||
         (read_q.valid && (read_q.ring == 1'(ring))) ||
-        (merge_q.valid && (merge_q.ring == 1'(ring)));
+        (merge_q.valid && (merge_q.ring == 1'(ring))) || tag_check_open_error[ring];
     assign journal_seq_empty_o[ring] = (ring_claimed[ring] == '0) && !inflight_ring_busy[ring] &&
         !validate_pending_q[ring] && !(match_q.valid && (match_q.ring == 1'(ring)));
     assign journal_seq_watermark_o[ring] = ring_watermark[ring];
