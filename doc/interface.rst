@@ -517,9 +517,10 @@ context:
   order.
 * A device store is never coalesced. It always allocates its own entry.
 
-A context therefore has at most one open entry per word address, and an epoch drains as its
-entries in allocation order, each carrying the newest bytes of its word in that epoch. Stores that
-coalesce within one epoch reach memory as one write. Each entry is protected by a (75,67) Hsiao
+A context therefore has at most one open entry per word address (a flipped tag can briefly make
+two, see `Tag errors`_), and an epoch drains as its entries in allocation order, each carrying
+the newest bytes of its word in that epoch. Stores that coalesce within one epoch reach memory as
+one write. Each entry is protected by a (75,67) Hsiao
 SEC-DED code over word address, mask, device flag and data. The tag flops of each entry carry
 their own 7 check bits of a (42,35) Hsiao code over word address, mask and device flag, so that
 every flip of one or two of the 42 tag bits is detected (`Tag errors`_).
@@ -837,7 +838,10 @@ that first cycle is therefore not taken (see `Conditions`_), and the epoch rolls
 entry in it. A store that coalesces into the entry before the discard writes its fields and check
 bits again, which ends the report early. The store keeps the entry it chose at its decision, so a
 store that decided before the upset lands in the entry of its own word, and the epoch is still
-rolled back.
+rolled back. In the same way, a store that decided to allocate lands in its new entry even when
+the flipped tag of another open entry now holds the store's word. Two open entries then hold that
+word until the rollback discards both, and a load of that word looked up in between is answered
+with no meaning, like every load of the discarded epoch.
 A tag error in a validated entry starts the tag repair, which decodes the entry with the (75,67)
 journal code, taking the word address, mask and device flag from the tag flops and the data and
 check bits from the SRAM word. The tag's own check bits are not part of that code word.

@@ -90,7 +90,18 @@ module srr_journal_checker
         (ring_allocate_position[ring] - journal_rings_o[ring].tail) & position_mask[ring];
   end
 
-  // Find open entries and duplicate open words
+  // Check the tag code of one entry
+  function automatic logic tag_code_holds(input srr_tag_t tag);
+    logic [TagCheckWidth-1:0] check;
+    for (int row = 0; row < int'(TagCheckWidth); row++) begin
+      check[row] = ^({tag.word_addr, tag.mask, tag.device} & srr_hsiao_pkg::HsiaoTagRows[row]);
+    end
+    return check == tag.check;
+  endfunction
+
+  // Find open entries and duplicate open words. An open entry whose tag fails its code is left
+  // out, since an upset after a store's decision can flip it onto the store's word, and the
+  // rollback then discards both entries.
   always_comb begin
     open_left = '0;
     open_duplicate = 1'b0;
@@ -100,7 +111,10 @@ module srr_journal_checker
       if (journal_tags_o[slot].written && !journal_tags_o[slot].validated) begin
         open_left[ring] = 1'b1;
         if ((ring == write_ring) && (SlotWidth'(slot) != write_slot) &&
-            (journal_tags_o[slot].word_addr == write_word_addr)) begin
+            (journal_tags_o[slot].word_addr == write_word_addr) &&
+            tag_code_holds(
+                journal_tags_o[slot]
+            )) begin
           open_duplicate = 1'b1;
         end
       end
