@@ -18,6 +18,8 @@ module srr_directed_tests;
   localparam int unsigned DeviceSteps = 12;
   localparam logic [11:0] RollbackParity = 12'(RegCntRollback0 + 4 * 3);
   localparam logic [11:0] RollbackAxi = 12'(RegCntRollback0 + 4 * 2);
+  localparam logic [11:0] RollbackTag = 12'(RegCntRollback0 + 4 * 7);
+  localparam int unsigned TagBits = TagInfoWidth + TagCheckWidth;
   localparam logic [31:0] JournalSingleCause = 32'(ERR_JOURNAL_SINGLE);
   localparam logic [31:0] JournalDoubleCause = 32'(ERR_JOURNAL_DOUBLE);
   localparam logic [31:0] TagParityCause = 32'(ERR_TAG_PARITY);
@@ -2322,6 +2324,318 @@ module srr_directed_tests;
     end
   endtask
 
+  // Upset of an open entry's tag in the cycle of a VP: the error wins, so the epoch rolls back
+  task automatic test_tag_open_vp();
+    for (int variant = 0; variant < 4; variant++) begin
+      srr_mode_e mode;
+      int ctx;
+      int unsigned bits;
+      int slot;
+      int unsigned waited;
+      int unsigned discards_before;
+      longint unsigned flip_cycle;
+      logic [31:0] address;
+      logic [31:0] flipped_address;
+      logic [31:0] tag_rollbacks_before;
+      logic [31:0] tag_rollbacks_after;
+      logic [31:0] info;
+      logic [31:0] logged_address;
+      bit vp_taken;
+      bit rolled;
+      string flip_name;
+      string what;
+      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      ctx  = (mode == MODE_SPLIT) ? variant / 2 : 0;
+      bits = (variant < 2) ? 2 : 1;
+      if (bits == 1) begin
+        flip_name = "one word address bit";
+      end else begin
+        flip_name = "two word address bits";
+      end
+      what = $sformatf(
+          "tag_open_vp: %s mode, context %0d, %s of an open tag flipped in the VP cycle",
+          srr_tb_top.u_tests.mode_name(
+              mode
+          ),
+          ctx,
+          flip_name
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(mode, "t_repair", "t_repair", 16);
+      srr_tb_top.u_mem.set_write_latency(100);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(300);
+      clear_error_log();
+      srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_before);
+
+      // Wait for a VP of the context with an open entry in its ring, then flip that tag
+      slot   = -1;
+      waited = 0;
+      while (slot < 0 && waited < 20000 && (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        if (!srr_tb_top.validate[ctx]) begin
+          continue;
+        end
+        for (int candidate = 0; candidate < JournalEntries; candidate++) begin
+          if (slot < 0 && (mode == MODE_LOCKSTEP || candidate % NumBanks == ctx) &&
+              srr_tb_top.u_sites.entry_occupied(
+                  32'(candidate)
+              ) && !srr_tb_top.u_sites.entry_validated(
+                  32'(candidate)
+              )) begin
+            slot = candidate;
+          end
+        end
+      end
+      srr_tb_top.u_tests.check(slot >= 0, {what, ": no VP with an open entry"});
+      if (slot < 0) begin
+        srr_tb_top.reset();
+        end_case(what, 0);
+        continue;
+      end
+      address = srr_tb_top.u_sites.entry_address(32'(slot));
+      flipped_address = address ^ ((bits == 1) ? 32'h0000_0010 : 32'h0000_0030);
+      discards_before = discard_cycles[ctx].size();
+      flip_cycle = srr_tb_top.cycle;
+      srr_tb_top.u_sites.flip_journal_tag(32'(slot), TagBits'((bits == 1) ? 30'h4 : 30'hc));
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: entry %0d (%08x) flipped to %08x in cycle %0d",
+                              what,
+                              slot,
+                              address,
+                              flipped_address,
+                              flip_cycle
+                              ));
+
+      // No VP in the flip cycle, then a rollback with cause 7 in open data
+      srr_tb_top.wait_cycles(2);
+      vp_taken = 1'b0;
+      foreach (vp_cycles[ctx][index]) begin
+        if (vp_cycles[ctx][index] == flip_cycle) begin
+          vp_taken = 1'b1;
+        end
+      end
+      srr_tb_top.u_tests.check(
+          !vp_taken, $sformatf(
+          "%s: the VP of cycle %0d was taken with the tag error", what, flip_cycle));
+      rolled = 1'b0;
+      waited = 0;
+      while (!rolled && !srr_tb_top.reset_request && waited < 200) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        rolled = discard_cycles[ctx].size() != discards_before;
+      end
+      srr_tb_top.wait_cycles(100);
+      srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+      srr_tb_top.u_tests.check(rolled, {what, ": no rollback"});
+      srr_tb_top.u_tests.read_register(RegErrInfo, info);
+      srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
+      srr_tb_top.u_tests.check(
+          (info & ErrInfoValid) != 0 && info[3:0] == TagParityCause[3:0] &&
+          (info & ErrInfoValidated) == 0,
+          $sformatf("%s: ERR_INFO %08x, expected cause %0d in open data", what, info, TagParityCause
+          ));
+      srr_tb_top.u_tests.check(
+          logged_address == flipped_address, $sformatf(
+          "%s: ERR_ADDR %08x, expected %08x", what, logged_address, flipped_address));
+      srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_after);
+      srr_tb_top.u_tests.check(tag_rollbacks_after == tag_rollbacks_before + 1, $sformatf(
+                               "%s: CNT_RB_TAG %0d before the upset, %0d after",
+                               what,
+                               tag_rollbacks_before,
+                               tag_rollbacks_after
+                               ));
+      if (srr_tb_top.reset_request) begin
+        srr_tb_top.reset();
+      end else begin
+        srr_tb_top.u_tests.finish_program();
+      end
+      end_case(what, 0);
+    end
+  endtask
+
+  // Upset of an open tag in the cycle in which a store of the ring lands. The store keeps the
+  // entry it chose, so a coalesce lands in the flipped entry, and an allocation lands while
+  // another open entry reads the store's word after its flip. The epoch rolls back in both cases.
+  task automatic test_tag_open_land();
+    for (int variant = 0; variant < 4; variant++) begin
+      srr_mode_e mode;
+      int ctx;
+      bit duplicate;
+      int slot;
+      int ring;
+      int unsigned waited;
+      int unsigned discards_before;
+      int unsigned most_open;
+      int unsigned store_slot;
+      bit allocate;
+      bit rolled;
+      logic [31:0] store_address;
+      logic [31:0] flipped_address;
+      logic [TagBits-1:0] tag_mask;
+      logic [31:0] tag_rollbacks_before;
+      logic [31:0] tag_rollbacks_after;
+      logic [31:0] info;
+      logic [31:0] logged_address;
+      string flip_name;
+      string what;
+      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      ctx = (mode == MODE_SPLIT) ? 1 : 0;
+      duplicate = variant >= 2;
+      if (duplicate) begin
+        flip_name = "open tag flipped onto the word of an allocating store as it lands";
+      end else begin
+        flip_name = "coalesce target flipped as the landing store writes it again";
+      end
+      what = $sformatf("tag_open_land: %s mode, %s", srr_tb_top.u_tests.mode_name(mode), flip_name);
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(mode, "t_merge", "t_merge", 256);
+      srr_tb_top.u_mem.set_write_latency(100);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(200);
+      clear_error_log();
+      srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_before);
+
+      // Find a store of the context landing in this cycle and the tag to flip
+      slot = -1;
+      waited = 0;
+      tag_mask = '0;
+      flipped_address = '0;
+      while (slot < 0 && waited < 20000 &&
+             (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        if (!srr_tb_top.u_sites.store_landing(
+                ring, store_address, allocate, store_slot
+            ) || ring != ctx || allocate != duplicate) begin
+          continue;
+        end
+        if (!duplicate) begin
+          if (!srr_tb_top.u_sites.entry_occupied(
+                  store_slot
+              ) || srr_tb_top.u_sites.entry_validated(
+                  store_slot
+              )) begin
+            continue;
+          end
+          slot = int'(store_slot);
+          tag_mask = TagBits'(30'h18);
+          flipped_address = store_address ^ 32'h0000_0060;
+          continue;
+        end
+        for (int candidate = 0; candidate < JournalEntries; candidate++) begin
+          logic [31:0] address;
+          address = srr_tb_top.u_sites.entry_address(32'(candidate));
+          if (slot < 0 && (mode == MODE_LOCKSTEP || candidate % NumBanks == ctx) &&
+              srr_tb_top.u_sites.entry_occupied(
+                  32'(candidate)
+              ) && !srr_tb_top.u_sites.entry_validated(
+                  32'(candidate)
+              ) && $countones(
+                  address ^ store_address
+              ) inside {1, 2}) begin
+            slot = candidate;
+            tag_mask = TagBits'(address[31:2] ^ store_address[31:2]);
+            flipped_address = store_address;
+          end
+        end
+      end
+      srr_tb_top.u_tests.check(slot >= 0, {what, ": no landing store to meet"});
+      if (slot < 0) begin
+        srr_tb_top.reset();
+        end_case(what, 0);
+        continue;
+      end
+      discards_before = discard_cycles[ctx].size();
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: store to %08x landing in entry %0d, entry %0d (%08x) flipped to %08x in cycle %0d",
+                              what,
+                              store_address,
+                              store_slot,
+                              slot,
+                              srr_tb_top.u_sites.entry_address(
+                                  32'(slot)
+                              ),
+                              flipped_address,
+                              srr_tb_top.cycle
+                              ));
+      srr_tb_top.u_sites.flip_journal_tag(32'(slot), tag_mask);
+
+      // Count the open entries of the flipped word until the rollback discards them
+      most_open = 0;
+      rolled = 1'b0;
+      waited = 0;
+      while (!rolled && !srr_tb_top.reset_request && waited < 200) begin
+        int unsigned open_entries;
+        @(negedge srr_tb_top.clk);
+        waited++;
+        open_entries = 0;
+        for (int candidate = 0; candidate < JournalEntries; candidate++) begin
+          if ((mode == MODE_LOCKSTEP || candidate % NumBanks == ctx) &&
+              srr_tb_top.u_sites.entry_occupied(
+                  32'(candidate)
+              ) && !srr_tb_top.u_sites.entry_validated(
+                  32'(candidate)
+              ) && srr_tb_top.u_sites.entry_address(
+                  32'(candidate)
+              ) == flipped_address) begin
+            open_entries++;
+          end
+        end
+        most_open = (open_entries > most_open) ? open_entries : most_open;
+        rolled = discard_cycles[ctx].size() != discards_before;
+      end
+      srr_tb_top.u_tests.check(rolled, {what, ": no rollback"});
+      if (rolled) begin
+        @(negedge srr_tb_top.clk);
+        srr_tb_top.u_tests.check(!srr_tb_top.u_sites.entry_occupied(32'(slot)), $sformatf(
+                                 "%s: entry %0d kept by the rollback", what, slot));
+        srr_tb_top.u_tests.check(!srr_tb_top.u_sites.entry_occupied(store_slot), $sformatf(
+                                 "%s: entry %0d kept by the rollback", what, store_slot));
+        if (duplicate) begin
+          srr_tb_top.u_tests.note($sformatf(
+                                  "%s: at most %0d open entries of %08x before the rollback",
+                                  what,
+                                  most_open,
+                                  flipped_address
+                                  ));
+          srr_tb_top.u_tests.check(most_open >= 2, $sformatf(
+                                   "%s: the store did not land beside the flipped entry", what));
+        end
+      end
+
+      // Cause 7 in open data with the flipped address, and the program ends as the golden run
+      srr_tb_top.wait_cycles(100);
+      srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+      srr_tb_top.u_tests.read_register(RegErrInfo, info);
+      srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
+      srr_tb_top.u_tests.check(
+          (info & ErrInfoValid) != 0 && info[3:0] == TagParityCause[3:0] &&
+          (info & ErrInfoValidated) == 0,
+          $sformatf("%s: ERR_INFO %08x, expected cause %0d in open data", what, info, TagParityCause
+          ));
+      srr_tb_top.u_tests.check(
+          logged_address == flipped_address, $sformatf(
+          "%s: ERR_ADDR %08x, expected %08x", what, logged_address, flipped_address));
+      srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_after);
+      srr_tb_top.u_tests.check(tag_rollbacks_after == tag_rollbacks_before + 1, $sformatf(
+                               "%s: CNT_RB_TAG %0d before the upset, %0d after",
+                               what,
+                               tag_rollbacks_before,
+                               tag_rollbacks_after
+                               ));
+      if (srr_tb_top.reset_request) begin
+        srr_tb_top.reset();
+      end else begin
+        srr_tb_top.u_tests.finish_program();
+      end
+      end_case(what, 0);
+    end
+  endtask
+
   // A trap or SYSTEM record retired while a rollback's abort is under way turns it into an
   // escalation; no new AW may follow the cycle after that record
   task automatic test_system_abort_escalate();
@@ -2657,7 +2971,8 @@ module srr_directed_tests;
           "device_order", "device_before_issue", "device_read_outstanding",
           "device_after_response", "device_after_commit", "device_forced_vp",
           "device_second_store", "drain_switch_error", "drain_device_pending",
-          "reset_first_cycle", "containment_ecc", "tag_repair_top", "system_abort_escalate",
+          "reset_first_cycle", "containment_ecc", "tag_repair_top", "tag_open_vp",
+          "tag_open_land", "system_abort_escalate",
           "close_window_error":
       return 1'b1;
       default: return 1'b0;
@@ -2750,6 +3065,14 @@ module srr_directed_tests;
       "tag_repair_top":
       fork
         test_tag_repair_top();
+      join
+      "tag_open_vp":
+      fork
+        test_tag_open_vp();
+      join
+      "tag_open_land":
+      fork
+        test_tag_open_land();
       join
       "system_abort_escalate":
       fork

@@ -210,6 +210,16 @@ module srr_upset_sites
     return {tag_word_addr[slot], 2'b00};
   endfunction
 
+  // Store landing in the journal at the end of this cycle, and whether it allocated its entry
+  function automatic bit store_landing(output int ring, output logic [AddrWidth-1:0] address,
+                                       output bit allocate, output int unsigned slot);
+    ring = int'(srr_tb_top.u_dut.u_journal.write_q.ring);
+    address = {srr_tb_top.u_dut.u_journal.write_q.info.word_addr, 2'b00};
+    allocate = srr_tb_top.u_dut.u_journal.write_q.allocate;
+    slot = 32'(srr_tb_top.u_dut.u_journal.write_q.slot);
+    return srr_tb_top.u_dut.u_journal.write_land && !srr_tb_top.u_dut.u_journal.write_q.info.device;
+  endfunction
+
   // The checkpoint slot of a word, and its log slot while the word is dirty
   function automatic int unsigned checkpoint_slot_of(input int unsigned file,
                                                      input int unsigned word);
