@@ -91,12 +91,14 @@ module srr_journal_checker
   end
 
   // Check the tag code of one entry
-  function automatic logic tag_code_holds(input srr_tag_t tag);
-    logic [TagCheckWidth-1:0] check;
+  function automatic logic tag_code_holds(input srr_word_addr_t word_addr, input srr_strb_t mask,
+                                          input logic device,
+                                          input logic [TagCheckWidth-1:0] check);
+    logic [TagCheckWidth-1:0] encoded;
     for (int row = 0; row < int'(TagCheckWidth); row++) begin
-      check[row] = ^({tag.word_addr, tag.mask, tag.device} & srr_hsiao_pkg::HsiaoTagRows[row]);
+      encoded[row] = ^({word_addr, mask, device} & srr_hsiao_pkg::HsiaoTagRows[row]);
     end
-    return check == tag.check;
+    return encoded == check;
   endfunction
 
   // Find open entries and duplicate open words. An open entry whose tag fails its code is left
@@ -113,7 +115,10 @@ module srr_journal_checker
         if ((ring == write_ring) && (SlotWidth'(slot) != write_slot) &&
             (journal_tags_o[slot].word_addr == write_word_addr) &&
             tag_code_holds(
-                journal_tags_o[slot]
+                journal_tags_o[slot].word_addr,
+                journal_tags_o[slot].mask,
+                journal_tags_o[slot].device,
+                journal_tags_o[slot].check
             )) begin
           open_duplicate = 1'b1;
         end
