@@ -834,14 +834,14 @@ bits therefore always give a tag error.
 
 A tag error in an open entry is flagged in the cycle in which the flipped tag is first checked,
 and it is reported in each cycle until the rollback discards the entry. A VP of the context in
-that first cycle is therefore not taken (see `Conditions`_), and the epoch rolls back with the
-entry in it. A store that coalesces into the entry before the discard writes its fields and check
-bits again, which ends the report early. The store keeps the entry it chose at its decision, so a
-store that decided before the upset lands in the entry of its own word, and the epoch is still
-rolled back. In the same way, a store that decided to allocate lands in its new entry even when
-the flipped tag of another open entry now holds the store's word. Two open entries then hold that
-word until the rollback discards both, and a load of that word looked up in between is answered
-with no meaning, like every load of the discarded epoch.
+that first cycle is therefore not taken (see `Conditions`_), and the open epoch rolls back with
+the entry in it. A store that coalesces into the entry before the discard writes its fields and
+check bits again, which ends the report early. The store keeps the entry it chose at its decision,
+so a store that decided before the upset lands in the entry of its own word, and the epoch is
+still rolled back. In the same way, a store that decided to allocate lands in its new entry even
+when the flipped tag of another open entry now holds the store's word. Two open entries then hold
+that word until the rollback discards both, and a load of that word looked up in between is
+answered with no meaning, like every load of the discarded epoch.
 A tag error in a validated entry starts the tag repair, which decodes the entry with the (75,67)
 journal code, taking the word address, mask and device flag from the tag flops and the data and
 check bits from the SRAM word. The tag's own check bits are not part of that code word.
