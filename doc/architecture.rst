@@ -294,9 +294,14 @@ address compare and the lane selection would use the flipped tag. For an open en
 lasts until the rollback discards it, and the held requests are squashed by that rollback.
 
 A check error in an open entry is reported as an error in open data in each cycle until the
-rollback discards the entry. A check error in a validated entry, or in an entry of the closing
-epoch (see `Validation points`_), starts a repair in ``srr_journal_repair.sv``, one entry at a
-time, the lowest slot first. R below is the first cycle in which the flipped tag is visible.
+rollback discards the entry. The journal also counts it as a busy decode of an open entry, which
+holds off a VP of the context. The report is registered, so without this a VP in the cycle of the
+upset would validate the flipped entry, and a flip of two field bits would then escalate in the
+repair instead of rolling back. Because no VP is taken in that cycle, the tag array classes an
+entry as closing from the pending validate alone, and the VP does not depend on itself. A check
+error in a validated entry, or in an entry of the closing epoch (see `Validation points`_), starts
+a repair in ``srr_journal_repair.sv``, one entry at a time, the lowest slot first. R below is the
+first cycle in which the flipped tag is visible.
 
 .. list-table:: Tag repair
    :header-rows: 1
@@ -522,7 +527,7 @@ The triggers are:
 The conditions are:
 
 * no store of the context in the core-port queues or in the journal's match stage,
-* no decode of an open entry busy in the journal or forwarding,
+* no decode of an open entry busy in the journal or forwarding, and no open tag failing its check,
 * no double error decoded by the scrubber in a dirty log slot of the context,
 * the pending-store queues empty after this cycle's pop,
 * no error report of the context and no escalation in this cycle.

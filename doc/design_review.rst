@@ -565,14 +565,14 @@ Findings
        specify these two different outcomes for that cycle in the interface specification. Each
        change elaborates clean alone, and the RTL merges with no conflict.
      - High
-     - Not fixed yet. One rule must be chosen before both changes land. Holding the VP off is
-       the simpler one: no VP is then taken in a cycle in which an open tag fails its check, so
-       the tag array's closing bit can be the pending validate alone, which breaks the loop. The
-       Journal errors at a VP section then has to say that a tag error found in the VP cycle
-       holds that VP off and rolls back.
-     - ``scripts/elab_check.sh`` (``make elab``) on the merge of the two changes fails at
-       JournalDepth 32 and 128 with two logic loops, one per ring, through the lines above. At
-       JournalDepth 32 it passes on each change alone.
+     - Fixed. The VP stays held off by an open tag that fails its check, and the tag array
+       takes its closing bit from the pending validate alone, so no VP is taken in a cycle in
+       which an open tag fails and the loop is gone. The Journal errors at a VP section says that
+       a tag error is found in the closing epoch only from the cycle after the VP, and
+       ``a_no_open_tag_report_in_close`` checks the report against the pending validate.
+     - ``make elab`` failed on the merge of the two changes at JournalDepth 32 and 128 with two
+       logic loops, one per ring, through the lines above, and passes with the fix.
+       ``tag_open_vp`` places open tag upsets in VP cycles.
 
 Changes without a finding
 -------------------------

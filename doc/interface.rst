@@ -519,9 +519,10 @@ context:
   order.
 * A device store is never coalesced. It always allocates its own entry.
 
-A context therefore has at most one open entry per word address, and an epoch drains as its
-entries in allocation order, each carrying the newest bytes of its word in that epoch. Stores that
-coalesce within one epoch reach memory as one write. Each entry is protected by a (75,67) Hsiao
+A context therefore has at most one open entry per word address (a flipped tag can briefly make
+two, see `Tag errors`_), and an epoch drains as its entries in allocation order, each carrying
+the newest bytes of its word in that epoch. Stores that coalesce within one epoch reach memory as
+one write. Each entry is protected by a (75,67) Hsiao
 SEC-DED code over word address, mask, device flag and data. The tag flops of each entry carry
 their own 7 check bits of a (42,35) Hsiao code over word address, mask and device flag, so that
 every flip of one or two of the 42 tag bits is detected (`Tag errors`_).
@@ -846,7 +847,9 @@ the validated column of the table above:
 Such an error never starts a rollback and is never counted toward RETRY_LIMIT, so with
 RETRY_LIMIT at 0 a correctable error in the closing epoch is corrected and does not escalate. An
 error found in an open entry in cycle t-1 is flagged in cycle t, which keeps the VP from being
-taken in that cycle, so the error rolls the epoch back. A store of the closing epoch never reads
+taken in that cycle, so the error rolls the epoch back. A tag check that fails in an open entry
+in cycle t itself also keeps the VP of cycle t from being taken (see `Tag errors`_), so a tag
+error is found in the closing epoch only from cycle t+1 on. A store of the closing epoch never reads
 the SRAM word of an entry after the VP, so the insert decode never finds an error in the closing
 epoch, and the drain reads only entries that have been marked validated.
 
@@ -864,11 +867,16 @@ While any entry of a ring fails its tag check, the ring takes no request from th
 hands no load to forwarding, because the address compare and the lane selection would use the
 flipped tag. This holds for entries of every epoch.
 
-A tag error in an entry of the open epoch is reported in each cycle until the rollback discards
-the entry. A store that coalesces into the entry before the discard writes its fields and check
-bits again, which ends the report early. The store keeps the entry it chose at its decision, so a
-store that decided before the upset lands in the entry of its own word, and the epoch is still
-rolled back.
+A tag error in an open entry is flagged in the cycle in which the flipped tag is first checked,
+and it is reported in each cycle until the rollback discards the entry. A VP of the context in
+that first cycle is therefore not taken (see `Conditions`_), and the open epoch rolls back with
+the entry in it. A store that coalesces into the entry before the discard writes its fields and
+check bits again, which ends the report early. The store keeps the entry it chose at its decision,
+so a store that decided before the upset lands in the entry of its own word, and the epoch is
+still rolled back. In the same way, a store that decided to allocate lands in its new entry even
+when the flipped tag of another open entry now holds the store's word. Two open entries then hold
+that word until the rollback discards both, and a load of that word looked up in between is
+answered with no meaning, like every load of the discarded epoch.
 
 A tag error in validated data, that is, in a validated entry or in an entry of the closing epoch
 (see `Journal errors at a VP`_), starts the tag repair. The repair decodes the entry with the

@@ -94,7 +94,20 @@ module srr_journal_checker
         (ring_allocate_position[ring] - journal_rings_o[ring].tail) & position_mask[ring];
   end
 
-  // Find open entries and duplicate open words
+  // Check the tag code of one entry
+  function automatic logic tag_code_holds(input srr_word_addr_t word_addr, input srr_strb_t mask,
+                                          input logic device,
+                                          input logic [TagCheckWidth-1:0] check);
+    logic [TagCheckWidth-1:0] encoded;
+    for (int row = 0; row < int'(TagCheckWidth); row++) begin
+      encoded[row] = ^({word_addr, mask, device} & srr_hsiao_pkg::HsiaoTagRows[row]);
+    end
+    return encoded == check;
+  endfunction
+
+  // Find open entries and duplicate open words. An open entry whose tag fails its code is left
+  // out, since an upset after a store's decision can flip it onto the store's word, and the
+  // rollback then discards both entries.
   always_comb begin
     open_left = '0;
     open_duplicate = 1'b0;
@@ -104,7 +117,13 @@ module srr_journal_checker
       if (journal_tags_o[slot].written && !journal_tags_o[slot].validated) begin
         open_left[ring] = 1'b1;
         if ((ring == write_ring) && (SlotWidth'(slot) != write_slot) &&
-            (journal_tags_o[slot].word_addr == write_word_addr)) begin
+            (journal_tags_o[slot].word_addr == write_word_addr) &&
+            tag_code_holds(
+                journal_tags_o[slot].word_addr,
+                journal_tags_o[slot].mask,
+                journal_tags_o[slot].device,
+                journal_tags_o[slot].check
+            )) begin
           open_duplicate = 1'b1;
         end
       end
@@ -406,7 +425,7 @@ module srr_journal_checker
       journal_seq_error_o[ring].valid && journal_seq_error_o[ring].cause == ERR_TAG_PARITY &&
         !journal_seq_error_o[ring].validated |->
         !$past(
-        seq_journal_validate_i[ring] || validate_pending_q[ring]
+        validate_pending_q[ring]
     ));
   end
 
