@@ -184,7 +184,7 @@ def tag_coverage(netlist, tags):
            JOURNAL_DEPTH)
     last_addr = fields[-1] >> 5
     open_rows = out_rows(circuit, reduce_sim, "check_open_error_o")
-    validated_rows = out_rows(circuit, reduce_sim, "check_validated_error_o")
+    any_rows = out_rows(circuit, reduce_sim, "check_any_entry_error_o")
     addr_rows = out_rows(circuit, reduce_sim, "check_word_addr_o")
     error_vector = pack([expected[s] for _, s in vectors])
 
@@ -205,7 +205,9 @@ def tag_coverage(netlist, tags):
         ring_open = [c[row] for row in open_rows]
         seen = ring_open[0] | ring_open[1]
         seen_bit = (c[addr_rows[0]] & ring_open[0]) | (c[addr_rows[1]] & ring_open[1])
-        wrong = (seen ^ error_vector) | c[validated_rows[0]] | c[validated_rows[1]]
+        # The self-test takes an error outside the open epoch as a fail
+        outside = (c[any_rows[0]] & ~ring_open[0]) | (c[any_rows[1]] & ~ring_open[1])
+        wrong = (seen ^ error_vector) | outside
         wrong |= (seen_bit ^ address_expected) & error_vector
         return bool(np.any(wrong))
 
@@ -213,7 +215,7 @@ def tag_coverage(netlist, tags):
     group_of = {}
     for name, group in (("entry_error_o", "tag_entry_error_o"),
                         ("check_open_error_o", "tag_reduction_valid"),
-                        ("check_validated_error_o", "tag_reduction_valid"),
+                        ("check_any_entry_error_o", "tag_reduction_valid"),
                         ("check_word_addr_o", "tag_reduction_address")):
         ports = [circuit.io_nodes[loc] for loc in flatten(circuit.io_locs(name))]
         for node in circuit.fanin(ports):

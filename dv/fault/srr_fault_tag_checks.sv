@@ -16,8 +16,9 @@ module srr_fault_tag_checks
     input  logic           [JournalDepth-1:0]                  check_error_i,
     input  logic           [JournalDepth-1:0]                  validated_i,
     input  logic           [JournalDepth-1:0][AddressBits-1:0] word_addr_i,
+    input  logic           [ NumContexts-1:0]                  closing_i,
     output logic           [ NumContexts-1:0]                  check_open_error_o,
-    output logic           [ NumContexts-1:0]                  check_validated_error_o,
+    output logic           [ NumContexts-1:0]                  check_any_entry_error_o,
     output logic           [ NumContexts-1:0][AddressBits-1:0] check_word_addr_o
 );
 
@@ -25,7 +26,7 @@ module srr_fault_tag_checks
 
   srr_tag_check_t                                 entry_encoded;
   logic           [NumBanks-1:0]                  bank_check_open;
-  logic           [NumBanks-1:0]                  bank_check_validated;
+  logic           [NumBanks-1:0]                  bank_check_any;
   logic           [NumBanks-1:0][AddressBits-1:0] bank_check_word_addr;
 
   // Check one entry, as every entry of srr_journal_tags does
@@ -45,14 +46,16 @@ module srr_fault_tag_checks
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_reduce
     logic [Rows-1:0] bank_check_error;
     logic [Rows-1:0] bank_validated;
+    logic            bank_closing;
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       assign bank_check_error[row] = check_error_i[row*NumBanks+bank];
       assign bank_validated[row]   = validated_i[row*NumBanks+bank];
     end
 
-    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated);
-    assign bank_check_validated[bank] = |(bank_check_error & bank_validated);
+    assign bank_closing = (mode_i == MODE_SPLIT) ? closing_i[bank] : closing_i[0];
+    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated) && !bank_closing;
+    assign bank_check_any[bank] = |bank_check_error;
 
     for (genvar bit_index = 0; bit_index < AddressBits; bit_index++) begin : g_address
       logic [Rows-1:0] address_bit;
@@ -66,11 +69,11 @@ module srr_fault_tag_checks
   always_comb begin
     if (mode_i == MODE_SPLIT) begin
       check_open_error_o = bank_check_open;
-      check_validated_error_o = bank_check_validated;
+      check_any_entry_error_o = bank_check_any;
       check_word_addr_o = bank_check_word_addr;
     end else begin
       check_open_error_o = {1'b0, |bank_check_open};
-      check_validated_error_o = {1'b0, |bank_check_validated};
+      check_any_entry_error_o = {1'b0, |bank_check_any};
       check_word_addr_o[0] = bank_check_word_addr[0] | bank_check_word_addr[1];
       check_word_addr_o[1] = '0;
     end
