@@ -8,6 +8,7 @@ module srr_axi_mem
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         split_i,
     input  srr_axi_req_t axi_req_i,
     output srr_axi_rsp_t axi_rsp_o,
 
@@ -63,7 +64,15 @@ module srr_axi_mem
   int unsigned error_responses;
   int unsigned protocol_errors;
   int unsigned assertion_failures;
+  int unsigned order_errors;
   longint unsigned cycle;
+
+  // Beats applied per word, error and device beats included
+  int unsigned word_writes[logic [29:0]];
+
+  // Addresses of the accepted writes still waiting for their B, oldest first
+  logic [31:0] write_addresses[$];
+  logic ar_waiting_q;
 
   // Channel state
   burst_t aw_queue[$];
@@ -111,6 +120,28 @@ module srr_axi_mem
   function automatic logic is_device(logic [31:0] addr);
     return (addr >= srr_tb_pkg::DeviceBase) &&
         (addr - srr_tb_pkg::DeviceBase < srr_tb_pkg::DeviceSize);
+  endfunction
+
+  // Context of a write: -1 where the address does not tell, which counts for both contexts
+  function automatic int write_context(logic [31:0] addr);
+    if (!split_i) begin
+      return 0;
+    end
+    if (addr - srr_tb_pkg::ProgramBase0 < srr_tb_pkg::ProgramWindowSize) begin
+      return 0;
+    end
+    if (addr - srr_tb_pkg::ProgramBase1 < srr_tb_pkg::ProgramWindowSize) begin
+      return 1;
+    end
+    return -1;
+  endfunction
+
+  function automatic int read_context(logic [AxiIdWidth-1:0] id);
+    return (split_i && id == MemReadIdBase + 1) ? 1 : 0;
+  endfunction
+
+  function automatic bit same_context(logic [31:0] addr, logic [AxiIdWidth-1:0] id);
+    return write_context(addr) < 0 || write_context(addr) == read_context(id);
   endfunction
 
   function automatic logic [1:0] range_resp(logic [31:0] addr);
@@ -164,6 +195,10 @@ module srr_axi_mem
       w_queue.delete();
       b_queue.delete();
       read_queue.delete();
+      write_addresses.delete();
+      word_writes.delete();
+      ar_waiting_q = 1'b0;
+      order_errors = 0;
       writes_outstanding <= 0;
       aw_ready_q <= 1'b0;
       w_ready_q <= 1'b0;
@@ -193,8 +228,30 @@ module srr_axi_mem
 
       device_valid_q <= 1'b0;
 
+      // Check a newly presented device read against every earlier write of its context. Its B
+      // must have been taken in an earlier cycle, so this runs before the B handshake below.
+      if (axi_req_i.ar_valid && !ar_waiting_q && is_device(axi_req_i.ar.addr)) begin
+        automatic int unsigned waiting = 0;
+        foreach (write_addresses[index]) begin
+          if (same_context(write_addresses[index], axi_req_i.ar.id)) begin
+            waiting++;
+          end
+        end
+        if (axi_req_i.aw_valid && same_context(axi_req_i.aw.addr, axi_req_i.ar.id)) begin
+          waiting++;
+        end
+        if (waiting != 0) begin
+          order_errors++;
+          protocol_errors++;
+          $display("[%0t] ERROR: memory device read %08x issued before the B of %0d earlier writes",
+                   $time, axi_req_i.ar.addr, waiting);
+        end
+      end
+      ar_waiting_q = axi_req_i.ar_valid && !ar_ready_q;
+
       // Accept requests
       if (axi_req_i.aw_valid && aw_ready_q) begin
+        write_addresses.push_back(axi_req_i.aw.addr);
         aw_queue.push_back('{id: axi_req_i.aw.id, addr: axi_req_i.aw.addr, len: axi_req_i.aw.len,
                            size: axi_req_i.aw.size, burst: axi_req_i.aw.burst, beat: 8'd0,
                            resp: AxiRespOkay, due: 0});
@@ -239,6 +296,7 @@ module srr_axi_mem
         end else begin
           write_strobed(addr, beat[36:5], beat[4:1]);
         end
+        word_writes[addr[31:2]] = writes_to(addr) + 1;
         write_beats++;
         void'(w_queue.pop_front());
         if (last) begin
@@ -257,6 +315,9 @@ module srr_axi_mem
       b_free = !b_valid_q || axi_req_i.b_ready;
       if (b_valid_q && axi_req_i.b_ready) begin
         outstanding--;
+        if (write_addresses.size() != 0) begin
+          void'(write_addresses.pop_front());
+        end
         b_valid_q <= 1'b0;
       end
       if (b_free && b_queue.size() > 0 && b_queue[0].due <= cycle && chance(ready_percent)) begin
@@ -477,7 +538,14 @@ module srr_axi_mem
     reads = 0;
     peak_writes_outstanding = 0;
     error_responses = 0;
+    order_errors = 0;
+    word_writes.delete();
   endtask
+
+  // Beats written to the word of addr since the reset or the last clear_counters()
+  function automatic int unsigned writes_to(logic [31:0] addr);
+    return word_writes.exists(addr[31:2]) ? word_writes[addr[31:2]] : 0;
+  endfunction
 
   function automatic logic write_side_idle();
     return (writes_outstanding == 0) && (aw_queue.size() == 0) && (w_queue.size() == 0) &&

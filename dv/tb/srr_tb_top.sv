@@ -164,6 +164,7 @@ module srr_tb_top;
   srr_axi_mem u_mem (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .split_i        (mode == MODE_SPLIT),
       .axi_req_i      (mem_axi_req),
       .axi_rsp_o      (mem_axi_rsp),
       .device_valid_o (device_valid),

@@ -203,7 +203,19 @@ context, flag and restart cycles. `make recovery` reads every log under `build/d
 | `set_aw_hold(hold)` | Holds AWREADY low from the next cycle on while set; the other channels go on |
 | `set_error_range(index, base, size, resp)` | Answers accesses in `[base, base + size)` with `resp` (SLVERR or DECERR) and does not write; 4 ranges, size 0 turns one off |
 | `write_side_idle()` | No write accepted or outstanding and no AW or W presented |
-| `write_beats`, `write_bursts`, `reads`, `peak_writes_outstanding`, `error_responses` | Counters (variables), cleared by the reset and by `clear_counters()`; `error_responses` counts error B responses and error R beats |
+| `writes_to(addr)` | Write beats applied to the word of `addr`, error and device beats included, since the reset or `clear_counters()` |
+| `write_beats`, `write_bursts`, `reads`, `peak_writes_outstanding`, `error_responses`, `order_errors` | Counters (variables), cleared by the reset and by `clear_counters()`; `error_responses` counts error B responses and error R beats, `order_errors` the device reads presented too early (below) |
+
+The memory model checks the order of device reads. A read of the peripheral page may be presented
+only after the B response of every earlier write of its context has been taken, because the
+context's journal must be empty when the block issues it. A write counts as earlier when its AW
+was accepted or is presented in the read's first cycle. In lockstep every write belongs to the one
+context. In split mode (`split_i`, driven from the bench's `mode`) the read's context comes from
+its ID, and a write belongs to the context of the program window it falls in, or to both
+contexts when it falls in neither window. A read presented too early counts as a protocol error
+of the memory model, so the test fails. Note that a write of core 1 into core 0's window (core 1
+runs core 0's program after a switch to split mode in `drain_switch`) counts for context 0, so a
+test that combines that with device reads of core 0 would need a finer rule.
 
 The peripheral page (offsets from `DeviceBase`):
 
