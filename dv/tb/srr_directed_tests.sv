@@ -119,14 +119,8 @@ module srr_directed_tests;
   logic [31:0] steps_buffer;
 
   initial begin
-    order_check = 1'b0;
-    order_check_lockstep_reads = 1'b0;
-    containment_armed = 1'b0;
-    track_enable = 1'b0;
-    ar_mismatch_armed = 1'b0;
-    steps_buffer = '0;
     abort_q = '0;
-    clear_monitor();
+    disarm_checks();
   end
 
   function automatic int context_of(input int core);
@@ -197,8 +191,8 @@ module srr_directed_tests;
     device_load_r_cycle = 0;
   endfunction
 
-  // Start a case: monitors cleared, checks off
-  task automatic begin_case(input string what);
+  // Turn the optional checks off and clear the monitors
+  function automatic void disarm_checks();
     order_check = 1'b0;
     order_check_lockstep_reads = 1'b0;
     containment_armed = 1'b0;
@@ -206,6 +200,11 @@ module srr_directed_tests;
     ar_mismatch_armed = 1'b0;
     steps_buffer = '0;
     clear_monitor();
+  endfunction
+
+  // Start a case: monitors cleared, checks off
+  task automatic begin_case(input string what);
+    disarm_checks();
     srr_tb_top.u_tests.note(what);
   endtask
 
@@ -1018,7 +1017,6 @@ module srr_directed_tests;
     for (int mode = 0; mode < 2; mode++) begin
       int unsigned waited;
       longint unsigned flag_cycle;
-      longint unsigned beats;
       bit escalated;
       string what;
       what = $sformatf("containment: %s mode, RETRY_LIMIT 0",
@@ -1056,38 +1054,20 @@ module srr_directed_tests;
       srr_tb_top.u_tests.check(
           late_aw == 0, $sformatf(
           "%s: %0d writes presented after the flag, first: %s", what, late_aw, late_aw_message));
-      srr_tb_top.u_tests.check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes,
-                               $sformatf(
-                               "%s: %0d AW, %0d last W and %0d B handshakes",
-                               what,
-                               aw_handshakes,
-                               wlast_handshakes,
-                               b_handshakes
-                               ));
-      srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_side_idle(), {
-                               what, ": memory write side not idle"});
+      check_write_side(what);
       srr_tb_top.u_tests.check(restarts[0] == 1 && restarts[1] == 1, $sformatf(
                                "%s: a core restarted after the escalation (%0d, %0d restarts)",
                                what,
                                restarts[0],
                                restarts[1]
                                ));
-      beats = srr_tb_top.u_mem.write_beats;
       check_escalated(what, RetryLimitCause);
-      srr_tb_top.wait_cycles(500);
-      srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_beats == beats, {
-                               what, ": memory written after the escalation"});
-      srr_tb_top.u_tests.check(srr_tb_top.reset_request && srr_tb_top.irq, {
-                               what, ": reset request or irq dropped"});
+      check_writes_stopped(what);
       srr_tb_top.u_tests.check(
           srr_tb_top.dut_core_restore[0].halt || srr_tb_top.dut_core_restore[0].abort ||
             srr_tb_top.core_halted[0],
           {what, ": core 0 runs after the escalation"});
-
-      // A reset ends the request
-      srr_tb_top.reset();
-      srr_tb_top.u_tests.check(!srr_tb_top.reset_request && !srr_tb_top.irq, {
-                               what, ": request held through reset"});
+      reset_after_escalation(what);
       end_case(what, 0);
     end
   endtask
@@ -2004,9 +1984,40 @@ module srr_directed_tests;
     return (reset_request_cycle == 0) ? 0 : reset_request_cycle - 1;
   endfunction
 
+  // Write side after an escalation: every AW has its last W beat and its B, and memory is idle
+  task automatic check_write_side(input string what);
+    srr_tb_top.u_tests.check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes,
+                             $sformatf(
+                             "%s: %0d AW, %0d last W and %0d B handshakes",
+                             what,
+                             aw_handshakes,
+                             wlast_handshakes,
+                             b_handshakes
+                             ));
+    srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_side_idle(), {
+                             what, ": memory write side not idle"});
+  endtask
+
+  // No memory write for a while, and the reset request and irq_o hold
+  task automatic check_writes_stopped(input string what);
+    longint unsigned beats;
+    beats = srr_tb_top.u_mem.write_beats;
+    srr_tb_top.wait_cycles(500);
+    srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_beats == beats, {
+                             what, ": memory written after the escalation"});
+    srr_tb_top.u_tests.check(srr_tb_top.reset_request && srr_tb_top.irq, {
+                             what, ": reset request or irq dropped"});
+  endtask
+
+  // Reset the escalated block; the reset ends the request
+  task automatic reset_after_escalation(input string what);
+    srr_tb_top.reset();
+    srr_tb_top.u_tests.check(!srr_tb_top.reset_request && !srr_tb_top.irq, {
+                             what, ": request held through reset"});
+  endtask
+
   // After an escalation: writes already presented complete, nothing new, both cores halted
   task automatic check_contained(input string what, input longint unsigned flag);
-    longint unsigned beats;
     int unsigned late;
     string first;
     srr_tb_top.wait_cycles(2000);
@@ -2019,25 +2030,11 @@ module srr_directed_tests;
                              flag,
                              first
                              ));
-    srr_tb_top.u_tests.check(aw_handshakes == wlast_handshakes && aw_handshakes == b_handshakes,
-                             $sformatf(
-                             "%s: %0d AW, %0d last W and %0d B handshakes",
-                             what,
-                             aw_handshakes,
-                             wlast_handshakes,
-                             b_handshakes
-                             ));
-    srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_side_idle(), {
-                             what, ": memory write side not idle"});
+    check_write_side(what);
     srr_tb_top.u_tests.check(
         srr_tb_top.core_halted == 2'b11, $sformatf(
         "%s: cores halted %b after the escalation", what, srr_tb_top.core_halted));
-    beats = srr_tb_top.u_mem.write_beats;
-    srr_tb_top.wait_cycles(500);
-    srr_tb_top.u_tests.check(srr_tb_top.u_mem.write_beats == beats, {
-                             what, ": memory written after the escalation"});
-    srr_tb_top.u_tests.check(srr_tb_top.reset_request && srr_tb_top.irq, {
-                             what, ": reset request or irq dropped"});
+    check_writes_stopped(what);
   endtask
 
   // Double-bit upset in a validated entry the drain has not read, with writes in flight
@@ -2151,9 +2148,7 @@ module srr_directed_tests;
       end
       srr_tb_top.u_mem.set_aw_hold(1'b0);
       forbidden_armed = 1'b0;
-      srr_tb_top.reset();
-      srr_tb_top.u_tests.check(!srr_tb_top.reset_request && !srr_tb_top.irq, {
-                               what, ": request held through reset"});
+      reset_after_escalation(what);
       end_case(what, 0);
     end
   endtask
