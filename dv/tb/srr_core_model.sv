@@ -129,6 +129,7 @@ module srr_core_model
   logic [CommitWidth-1:0] flip_commit_mask;
   int unsigned parity_requests;
   int unsigned parity_done;
+  bit parity_hold;
   int unsigned parity_raised;
 
   // Combinational view of the current cycle
@@ -151,6 +152,7 @@ module srr_core_model
 
   initial begin
     trace_enable = $test$plusargs("trace");
+    parity_hold  = 1'b0;
   end
 
   // Fetch from the instruction memory; a missing word reads as an illegal instruction
@@ -772,7 +774,7 @@ module srr_core_model
         commit_q <= retire_record ^ flip_commit_mask;
         parity_q <= 1'b1;
       end
-      if (parity_requests != parity_done) begin
+      if (parity_requests != parity_done || parity_hold) begin
         parity_q <= 1'b1;
       end
     end
@@ -912,6 +914,11 @@ module srr_core_model
 
   task automatic raise_parity_error();
     parity_requests++;
+  endtask
+
+  // Keep the parity-error output high from the next edge on, as a persistent fault would
+  task automatic hold_parity_error(input bit hold);
+    parity_hold = hold;
   endtask
 
 endmodule

@@ -115,6 +115,7 @@ reported there with `srr_tb_top.error()`.
 | `repair_register_bits(int index, logic [31:0] mask)` | Flips them back and clears the register's flipped mark |
 | `flip_commit(int bit_index)`, `flip_commit_bits(mask)` | Flips bits of the next valid commit record (bits of the packed `srr_commit_t`) and raises the parity error with it |
 | `raise_parity_error()` | Pulses the parity-error output for one cycle |
+| `hold_parity_error(bit hold)` | Keeps the parity-error output high from the next edge on while `hold` is set, as a persistent fault would |
 | `register_corrupt(int index)` | The register was flipped and has not been written since |
 
 A flipped register carries a mark until it is next written (by a retiring instruction, a
