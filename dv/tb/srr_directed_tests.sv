@@ -15,6 +15,7 @@ module srr_directed_tests;
   localparam logic [31:0] RetryLimitCause = 32'(ERR_RETRY_LIMIT);
   localparam logic [31:0] SystemWindowCause = 32'(ERR_SYSTEM_WINDOW);
   localparam logic [31:0] AxiMismatchCause = 32'(ERR_AXI_MISMATCH);
+  localparam logic [31:0] ParityCause = 32'(ERR_PARITY);
   localparam int unsigned DeviceSteps = 12;
   localparam logic [11:0] RollbackParity = 12'(RegCntRollback0 + 4 * 3);
   localparam logic [11:0] RollbackAxi = 12'(RegCntRollback0 + 4 * 2);
@@ -118,6 +119,27 @@ module srr_directed_tests;
   logic [NumCores-1:0] abort_q;
   logic [31:0] steps_buffer;
 
+  // Store whose memory write is watched until its B
+  bit store_watch_armed;
+  logic [31:0] store_watch_word;
+  longint unsigned store_watch_aw;
+  longint unsigned store_watch_b_cycle;
+
+  // Device loads of one core right behind a store
+  bit behind_armed;
+  int behind_core;
+  bit behind_waiting;
+  bit behind_ar_q;
+  logic [31:0] behind_store_word;
+  int unsigned behind_loads;
+  int unsigned behind_early;
+
+  // Closing epochs of one context and whether their stores were still landing at the VP
+  longint unsigned landing_open[$];
+  int unsigned landing_vps;
+  bit landing_seen[$];
+  logic [31:0] landing_words[$];
+
   initial begin
     abort_q = '0;
     disarm_checks();
@@ -189,6 +211,18 @@ module srr_directed_tests;
     ar_mismatch_cycle = 0;
     device_load_commit_cycle = 0;
     device_load_r_cycle = 0;
+    store_watch_armed = 1'b0;
+    store_watch_aw = 0;
+    store_watch_b_cycle = 0;
+    behind_armed = 1'b0;
+    behind_waiting = 1'b0;
+    behind_ar_q = 1'b0;
+    behind_loads = 0;
+    behind_early = 0;
+    landing_open.delete();
+    landing_vps = 0;
+    landing_seen.delete();
+    landing_words.delete();
   endfunction
 
   // Turn the optional checks off and clear the monitors
@@ -518,6 +552,60 @@ module srr_directed_tests;
       end
       mem_aw_valid_q = mem_req.aw_valid;
       mem_aw_handshake_q = mem_req.aw_valid && mem_rsp.aw_ready;
+
+      // Memory write that carries the watched store, then its B; B responses come in AW order
+      if (store_watch_armed) begin
+        if (store_watch_aw == 0 && mem_req.aw_valid && mem_rsp.aw_ready &&
+            store_watch_word - {mem_req.aw.addr[31:2], 2'b00} < 4 * (32'(mem_req.aw.len) + 1)) begin
+          store_watch_aw = aw_handshakes;
+        end
+        if (store_watch_aw != 0 && store_watch_b_cycle == 0 && b_handshakes >= store_watch_aw) begin
+          store_watch_b_cycle = now;
+        end
+      end
+
+      // Device load behind a store: watch that store, then meet the device read on memory
+      if (behind_armed) begin
+        srr_axi_req_t request;
+        srr_axi_rsp_t response;
+        request  = srr_tb_top.dut_core_axi_req[behind_core];
+        response = srr_tb_top.dut_core_axi_rsp[behind_core];
+        if (behind_waiting && mem_req.ar_valid && mem_rsp.ar_ready && is_device_addr(
+                mem_req.ar.addr
+            )) begin
+          behind_loads++;
+          if (store_watch_b_cycle == 0 || store_watch_b_cycle >= now) begin
+            behind_early++;
+            srr_tb_top.error($sformatf(
+                             "device read of %08x in cycle %0d, B of the store to %08x %s",
+                             mem_req.ar.addr,
+                             now,
+                             store_watch_word,
+                             store_watch_b_cycle == 0 ? "not seen" : $sformatf(
+                                 "in cycle %0d", store_watch_b_cycle
+                             )
+                             ));
+          end else begin
+            $display("[%0d] device read of %08x, %0d cycles after the B of the store to %08x", now,
+                     mem_req.ar.addr, now - store_watch_b_cycle, store_watch_word);
+          end
+          behind_waiting = 1'b0;
+          store_watch_armed = 1'b0;
+        end
+        if (!behind_waiting && request.ar_valid && !behind_ar_q && is_device_addr(
+                request.ar.addr
+            )) begin
+          behind_waiting = 1'b1;
+          store_watch_word = behind_store_word;
+          store_watch_aw = 0;
+          store_watch_b_cycle = 0;
+          store_watch_armed = 1'b1;
+        end
+        if (request.aw_valid && response.aw_ready) begin
+          behind_store_word = {request.aw.addr[31:2], 2'b00};
+        end
+        behind_ar_q = request.ar_valid && !response.ar_ready;
+      end
 
       // A FIFO push lands after the memory store before it and before the one after it
       if (steps_buffer != 0 && srr_tb_top.device_valid && srr_tb_top.device_write &&
@@ -1847,6 +1935,501 @@ module srr_directed_tests;
     end
   endtask
 
+  // Note the closing epoch at each VP of a context and whether some of its entries were not yet
+  // written or not yet validated one cycle later, which the block does only while stores of the
+  // epoch are still landing. Call at every falling edge.
+  function automatic void landing_step(input int ctx);
+    if (vp_cycles[ctx].size() != landing_vps) begin
+      int unsigned absent;
+      int unsigned unvalidated;
+      landing_vps = vp_cycles[ctx].size();
+      landing_words.delete();
+      absent = 0;
+      unvalidated = 0;
+      foreach (landing_open[item]) begin
+        foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+          if (srr_tb_top.u_model.journal[ctx][index].serial == landing_open[item]) begin
+            logic [31:0] word;
+            int slot;
+            word = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+            slot = slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][index].position, word);
+            if (slot < 0) begin
+              absent++;
+              landing_words.push_back(word);
+            end else if (!srr_tb_top.u_sites.entry_validated(slot)) begin
+              unvalidated++;
+              landing_words.push_back(word);
+            end
+          end
+        end
+      end
+      landing_seen.push_back(absent != 0 || unvalidated != 0);
+      if (absent != 0 || unvalidated != 0) begin
+        $display(
+            "[%0d] VP %0d of context %0d: %0d of %0d closing entries not yet in the journal, %0d not yet validated",
+            srr_tb_top.cycle, landing_vps, ctx, absent, landing_open.size(), unvalidated);
+      end
+    end
+    landing_open.delete();
+    foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+      if (int'(srr_tb_top.u_model.journal[ctx][index].state) == EntryOpen) begin
+        landing_open.push_back(srr_tb_top.u_model.journal[ctx][index].serial);
+      end
+    end
+  endfunction
+
+  // Every word of a program buffer written exactly once at memory
+  task automatic check_written_once(input string what, input string hex, input string buffer,
+                                    input int unsigned words);
+    logic [31:0] base;
+    int unsigned wrong;
+    base = symbol_address(hex, buffer);
+    srr_tb_top.u_tests.check(base != 0, $sformatf("%s: no symbol %s in %s", what, buffer, hex));
+    wrong = 0;
+    for (int unsigned index = 0; index < words; index++) begin
+      int unsigned count;
+      count = srr_tb_top.u_mem.writes_to(base + 4 * index);
+      if (count != 1) begin
+        if (wrong < 8) begin
+          srr_tb_top.error(
+              $sformatf("%s: word %08x written %0d times at memory", what, base + 4 * index, count
+              ));
+        end
+        wrong++;
+      end
+    end
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: %0d of %0d words of %s written exactly once at memory",
+                            what,
+                            words - wrong,
+                            words,
+                            buffer
+                            ));
+  endtask
+
+  // An error flagged one cycle after a VP whose closing stores are still landing in the journal.
+  // The rollback discards only the next epoch, so the closing stores reach memory once.
+  task automatic test_landing_rollback();
+    srr_mode_e modes[4] = '{MODE_LOCKSTEP, MODE_LOCKSTEP, MODE_SPLIT, MODE_SPLIT};
+    int cores[4] = '{1, 0, 0, 1};
+    for (int variant = 0; variant < 4; variant++) begin
+      longint unsigned reference[$];
+      longint unsigned start;
+      longint unsigned target;
+      longint unsigned flag_cycle;
+      int unsigned chosen;
+      int unsigned immediate;
+      int unsigned waited;
+      int core;
+      int ctx;
+      bit raised;
+      bit restarted;
+      string program_name;
+      string buffer_name;
+      int unsigned words;
+      logic [31:0] rollbacks_before;
+      logic [31:0] rollbacks_after;
+      string what;
+      core = cores[variant];
+      ctx = (modes[variant] == MODE_SPLIT) ? core : 0;
+      program_name = (modes[variant] == MODE_SPLIT) ? "t_fill" : "t_landing";
+      buffer_name = (modes[variant] == MODE_SPLIT) ? "fill_buffer" : "landing_buffer";
+      words = (modes[variant] == MODE_SPLIT) ? 600 : 480;
+      what = $sformatf(
+          "landing_rollback: %s mode, parity on core%0d flagged one cycle after a VP",
+          srr_tb_top.u_tests.mode_name(
+              modes[variant]
+          ),
+          core
+      );
+
+      // Reference run: the first VP after the fourth with a closing store not yet in the journal
+      begin_case({what, ", reference run"});
+      srr_tb_top.u_tests.prepare(modes[variant], program_name, program_name, 16);
+      srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
+      srr_tb_top.boot();
+      start  = srr_tb_top.cycle;
+      chosen = 0;
+      waited = 0;
+      while (chosen == 0 && waited < WaitLimit && !srr_tb_top.at_halt[core]) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        landing_step(ctx);
+        if (landing_seen.size() > 4 && landing_seen[$]) begin
+          chosen = landing_seen.size();
+        end
+      end
+      srr_tb_top.u_tests.check(
+          chosen != 0, {what, ": no VP with a closing store still landing in the reference run"});
+      if (chosen == 0) begin
+        continue;
+      end
+      immediate = 0;
+      foreach (landing_seen[index]) begin
+        if (!landing_seen[index]) begin
+          immediate++;
+        end
+      end
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: VP %0d chosen, %0d of the VPs before it validated every closing entry at once",
+                              what,
+                              chosen,
+                              immediate
+                              ));
+      reference = vp_cycles[ctx];
+      target = reference[chosen-1] - start;
+
+      // Run with the error: the same up to the VP, with the parity input flagged one cycle later
+      begin_case({what, ", run with the error"});
+      srr_tb_top.u_tests.prepare(modes[variant], program_name, program_name, 16);
+      srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
+      rollbacks(rollbacks_before);
+      srr_tb_top.boot();
+      start  = srr_tb_top.cycle;
+      raised = 1'b0;
+      waited = 0;
+      while (waited < WaitLimit && !(raised && srr_tb_top.cycle > start + target)) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        landing_step(ctx);
+        if (!raised && srr_tb_top.cycle + 1 + 64'(parity_delay(core)) == start + target + 1) begin
+          parity_now(core, flag_cycle);
+          raised = 1'b1;
+        end
+      end
+      srr_tb_top.u_tests.check(
+          raised && flag_cycle == start + target + 1, $sformatf(
+          "%s: flag in cycle %0d, VP of the reference run in %0d", what, flag_cycle, start + target
+          ));
+
+      // The VPs of both runs agree up to the chosen one, whose stores were landing again
+      for (int index = 0; index < int'(chosen); index++) begin
+        srr_tb_top.u_tests.check(
+            index < vp_cycles[ctx].size() && vp_cycles[ctx][index] - start ==
+              reference[index] - (reference[chosen-1] - target),
+            $sformatf("%s: VP %0d of the two runs differ, the case was not reached", what, index));
+      end
+      srr_tb_top.u_tests.check(landing_seen.size() >= chosen && landing_seen[chosen-1], {
+                               what, ": no closing store landing at the VP before the error"});
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: VP in cycle %0d, flag in cycle %0d, %0d closing entries not validated (first %08x)",
+                              what,
+                              start + target,
+                              flag_cycle,
+                              landing_words.size(),
+                              landing_words.size() != 0 ? landing_words[0] : 32'h0
+                              ));
+
+      // One rollback, which starts after the VP
+      wait_restart(ctx, 400, restarted);
+      srr_tb_top.u_tests.check(restarted, {what, ": no restart after the error"});
+      srr_tb_top.u_tests.check(
+          discard_cycles[ctx].size() == 1 && discard_cycles[ctx][0] >= flag_cycle, $sformatf(
+          "%s: %0d discards, the first in cycle %0d",
+          what,
+          discard_cycles[ctx].size(),
+          discard_cycles[ctx].size() != 0 ? discard_cycles[ctx][0] : 0
+          ));
+
+      // The program ends as the golden run, and every buffer word reached memory once
+      srr_tb_top.u_tests.finish_program();
+      rollbacks(rollbacks_after);
+      srr_tb_top.u_tests.check(
+          rollbacks_after - rollbacks_before == 1, $sformatf(
+          "%s: %0d rollbacks counted, expected 1", what, rollbacks_after - rollbacks_before));
+      check_written_once(what, {program_name, "_0.hex"}, buffer_name, words);
+      if (modes[variant] == MODE_SPLIT) begin
+        check_written_once(what, {program_name, "_1.hex"}, buffer_name, words);
+      end
+      end_case(what, 1);
+    end
+  endtask
+
+  // A core's parity input held high: the epoch rolls back up to RETRY_LIMIT times, then the block
+  // escalates with the error logged and issues no write after the flag
+  task automatic test_parity_stuck();
+    srr_mode_e modes[4] = '{MODE_LOCKSTEP, MODE_LOCKSTEP, MODE_SPLIT, MODE_SPLIT};
+    int cores[4] = '{0, 1, 1, 0};
+    int unsigned limits[4] = '{3, 0, 3, 0};
+    for (int variant = 0; variant < 4; variant++) begin
+      longint unsigned first_flag;
+      longint unsigned flag;
+      int unsigned limit;
+      int unsigned waited;
+      int unsigned restarts_before[NumCores];
+      int core;
+      int ctx;
+      bit escalated;
+      logic [31:0] expected_cause;
+      logic [31:0] info;
+      logic [31:0] address;
+      logic [31:0] count;
+      logic [31:0] parity_rollbacks;
+      string what;
+      core = cores[variant];
+      limit = limits[variant];
+      ctx = (modes[variant] == MODE_SPLIT) ? core : 0;
+      expected_cause = (limit == 0) ? RetryLimitCause : ParityCause;
+      what = $sformatf(
+          "parity_stuck: %s mode, parity of core%0d held high, RETRY_LIMIT %0d",
+          srr_tb_top.u_tests.mode_name(
+              modes[variant]
+          ),
+          core,
+          limit
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(modes[variant], "t_fill", "t_fill", 256);
+      srr_tb_top.u_mem.set_write_latency(60);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.reg_write(RegRetryLimit, 32'(limit));
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(300);
+
+      // Hold the input with writes outstanding and a new write presented
+      waited = 0;
+      while (!(writes_outstanding >= 4 && srr_tb_top.mem_axi_req.aw_valid) && waited < 20000) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+      end
+      srr_tb_top.u_tests.check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
+      clear_error_log();
+      srr_tb_top.reg_write(RegErrCount, 32'h0);
+      @(negedge srr_tb_top.clk);
+      restarts_before = restarts;
+      first_flag = srr_tb_top.cycle + 1 + 64'(parity_delay(core));
+      if (core == 0) begin
+        srr_tb_top.u_core0.hold_parity_error(1'b1);
+      end else begin
+        srr_tb_top.u_core1.hold_parity_error(1'b1);
+      end
+      wait_escalation(400, escalated);
+      srr_tb_top.u_core0.hold_parity_error(1'b0);
+      srr_tb_top.u_core1.hold_parity_error(1'b0);
+      srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
+      if (!escalated) begin
+        srr_tb_top.reset();
+        end_case(what, 0);
+        continue;
+      end
+
+      // Escalation on error RETRY_LIMIT + 1, one error per cycle from the first flag. The monitor
+      // sees the request at the edge after the one that raised it.
+      srr_tb_top.wait_cycles(2);
+      flag = reset_request_flag();
+      srr_tb_top.u_tests.note(
+          $sformatf(
+          "%s: first error flag in cycle %0d, escalation flag in cycle %0d", what, first_flag, flag
+          ));
+      srr_tb_top.u_tests.check(flag >= first_flag + 64'(limit), $sformatf(
+                               "%s: escalation flag %0d cycles after the first error flag, expected %0d",
+                               what,
+                               flag - first_flag,
+                               limit
+                               ));
+      srr_tb_top.u_tests.check(flag <= first_flag + 64'(limit), $sformatf(
+                               "%s: escalation after %0d errors, the limit allows at most %0d",
+                               what,
+                               flag - first_flag + 1,
+                               limit + 1
+                               ));
+      for (int index = 0; index < NumCores; index++) begin
+        srr_tb_top.u_tests.check(
+            restarts[index] == restarts_before[index], $sformatf(
+            "%s: core%0d restarted while the parity input was high", what, index));
+      end
+      if (limit != 0) begin
+        srr_tb_top.u_tests.check(abort_rises[last_core(ctx)] != 0, {
+                                 what, ": no rollback before the escalation"});
+      end
+
+      // No write after the flag, and the log, counters and request as the error outcome table says
+      check_contained(what, flag);
+      check_escalated(what, expected_cause);
+      srr_tb_top.u_tests.read_register(RegErrInfo, info);
+      srr_tb_top.u_tests.read_register(RegErrAddr, address);
+      srr_tb_top.u_tests.check(
+          ((info & ErrInfoContext) != 0) == (ctx == 1) && (info & ErrInfoValidated) == 0, $sformatf(
+          "%s: ERR_INFO %08x, expected context %0d in open state", what, info, ctx));
+      srr_tb_top.u_tests.check(address == 32'h0, $sformatf(
+                               "%s: ERR_ADDR %08x, expected 0 for a parity error", what, address));
+      srr_tb_top.u_tests.read_register(RegErrCount, count);
+      srr_tb_top.u_tests.check(count >= 32'(limit + 1), $sformatf(
+                               "%s: ERR_COUNT %0d, expected at least %0d", what, count, limit + 1));
+      srr_tb_top.u_tests.read_register(RollbackParity, parity_rollbacks);
+      srr_tb_top.u_tests.check(parity_rollbacks == ((limit == 0) ? 32'd0 : 32'd1), $sformatf(
+                               "%s: CNT_RB_PARITY %0d", what, parity_rollbacks));
+      reset_after_escalation(what);
+      end_case(what, 0);
+    end
+  endtask
+
+  // A device load right behind a store of the same core: the read goes to memory only after the
+  // B of that store's write
+  task automatic test_device_behind_store();
+    for (int mode = 0; mode < 2; mode++) begin
+      logic [31:0] total;
+      logic [31:0] buffer;
+      logic [31:0] sum;
+      bit escalated;
+      string what;
+      what = $sformatf("device_behind_store: %s mode",
+                       srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_devload", "t_spin", 256);
+      srr_tb_top.u_mem.set_write_latency(80);
+      srr_tb_top.u_periph.clear_counters();
+      order_check = 1'b1;
+      order_check_lockstep_reads = (srr_mode_e'(mode) == MODE_LOCKSTEP);
+      buffer = symbol_address("t_devload_0.hex", "load_buffer");
+      srr_tb_top.u_tests.check(buffer != 0, {what, ": no symbol load_buffer"});
+      behind_core  = 0;
+      behind_armed = 1'b1;
+      srr_tb_top.boot();
+      escalated = 1'b0;
+      fork
+        srr_tb_top.wait_halt();
+        begin
+          wait (srr_tb_top.reset_request);
+          escalated = 1'b1;
+        end
+      join_any
+      disable fork;
+      srr_tb_top.u_tests.check(!escalated, {what, ": the block escalated"});
+      if (escalated) begin
+        srr_tb_top.reset();
+        end_case(what, 0);
+        continue;
+      end
+      srr_tb_top.quiesce();
+      behind_armed = 1'b0;
+
+      // Every load met its store's B first, and every access happened once
+      srr_tb_top.u_tests.check(
+          behind_loads == DeviceSteps && behind_early == 0, $sformatf(
+          "%s: %0d device reads behind a store, %0d before its B", what, behind_loads, behind_early
+          ));
+      total = srr_tb_top.u_core0.get_register(10);
+      srr_tb_top.u_tests.check(total == 32'(DeviceSteps * (DeviceSteps + 1) / 2), $sformatf(
+                               "%s: sum of SEQUENCE reads %0d", what, total));
+      srr_tb_top.u_tests.check(
+          srr_tb_top.u_periph.reads == 64'(DeviceSteps) && srr_tb_top.u_periph.side_effects ==
+            64'(DeviceSteps),
+          $sformatf(
+          "%s: %0d device reads and %0d side effects, expected %0d",
+          what,
+          srr_tb_top.u_periph.reads,
+          srr_tb_top.u_periph.side_effects,
+          DeviceSteps
+          ));
+      sum = 0;
+      for (int index = 0; index < int'(DeviceSteps); index++) begin
+        sum += 32'(index + 1);
+        srr_tb_top.u_tests.check(srr_tb_top.u_mem.read_word(buffer + 8 * index
+                                 ) == 32'(DeviceSteps - index) && srr_tb_top.u_mem.read_word(
+                                 buffer + 8 * index + 4) == sum, $sformatf(
+                                 "%s: memory of step %0d holds %0d %0d",
+                                 what,
+                                 index,
+                                 srr_tb_top.u_mem.read_word(
+                                     buffer + 8 * index
+                                 ),
+                                 srr_tb_top.u_mem.read_word(
+                                     buffer + 8 * index + 4
+                                 )
+                                 ));
+      end
+      check_written_once(what, "t_devload_0.hex", "load_buffer", 2 * DeviceSteps);
+      end_case(what, 0);
+    end
+  endtask
+
+  // COMMAND.DRAIN written right behind a store that is still landing: STATUS.DRAINED reads 1
+  // only after the B of that store's write
+  task automatic test_drain_behind_store();
+    for (int variant = 0; variant < 4; variant++) begin
+      srr_mode_e mode;
+      int unsigned offset;
+      int unsigned waited;
+      int unsigned polls;
+      longint unsigned store_cycle;
+      longint unsigned sample;
+      longint unsigned first_drained;
+      logic [31:0] status;
+      bit found;
+      string what;
+      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      offset = 2 * (variant / 2);
+      what = $sformatf(
+          "drain_behind_store: %s mode, DRAIN setup %0d cycles after the store's AW handshake",
+          srr_tb_top.u_tests.mode_name(
+              mode
+          ),
+          offset + 1
+      );
+      begin_case(what);
+      srr_tb_top.u_tests.prepare(mode, "t_fill", "t_fill", 256);
+      srr_tb_top.u_mem.set_write_latency(150);
+      srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.boot();
+      srr_tb_top.wait_cycles(500);
+
+      // A store of core 0 taken at the next edge; its word is watched on the memory port
+      found  = 1'b0;
+      waited = 0;
+      while (!found && waited < 20000) begin
+        @(negedge srr_tb_top.clk);
+        #1ns;
+        waited++;
+        if (srr_tb_top.dut_core_axi_req[0].aw_valid && srr_tb_top.dut_core_axi_rsp[0].aw_ready) begin
+          store_watch_word = {srr_tb_top.dut_core_axi_req[0].aw.addr[31:2], 2'b00};
+          store_watch_aw = 0;
+          store_watch_b_cycle = 0;
+          store_watch_armed = 1'b1;
+          store_cycle = srr_tb_top.cycle;
+          found = 1'b1;
+        end
+      end
+      srr_tb_top.u_tests.check(found, {what, ": no store of core 0"});
+      repeat (offset) @(negedge srr_tb_top.clk);
+      srr_tb_top.reg_write(RegCommand, CommandDrain);
+
+      // Poll STATUS; each read samples it in its access cycle, the one before it returns
+      polls = 0;
+      first_drained = 0;
+      while (first_drained == 0 && polls < 20000) begin
+        srr_tb_top.u_tests.read_register(RegStatus, status);
+        sample = srr_tb_top.cycle - 1;
+        polls++;
+        if ((status & StatusDrained) != 0) begin
+          first_drained = sample;
+        end
+      end
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: store to %08x taken in cycle %0d, its B in cycle %0d, DRAINED first read in cycle %0d",
+                              what,
+                              store_watch_word,
+                              store_cycle,
+                              store_watch_b_cycle,
+                              first_drained
+                              ));
+      srr_tb_top.u_tests.check(first_drained != 0, {what, ": STATUS.DRAINED never rose"});
+      srr_tb_top.u_tests.check(store_watch_b_cycle != 0 && store_watch_b_cycle < first_drained, {
+                               what, ": STATUS.DRAINED read 1 before the B of the store"});
+      srr_tb_top.u_tests.check(
+          aw_handshakes == b_handshakes, $sformatf(
+          "%s: %0d AW and %0d B handshakes when DRAINED read 1", what, aw_handshakes, b_handshakes
+          ));
+      store_watch_armed = 1'b0;
+
+      // Resume in the same mode and run to the end
+      srr_tb_top.reg_write(RegCommand, CommandResume);
+      srr_tb_top.u_tests.wait_status(StatusDrained, 32'h0, {what, ": resume"});
+      srr_tb_top.u_tests.finish_program();
+      end_case(what, 0);
+    end
+  endtask
+
   // Ring slot of a model entry: ring c is bank c in split mode, entry i is slot i in lockstep.
   // The slot counts only when the block holds that word there.
   function automatic int slot_of_entry(input int ctx, input int unsigned position,
@@ -2647,6 +3230,7 @@ module srr_directed_tests;
   // Test selection
   function automatic bit has_test(input string name);
     case (name)
+      "landing_rollback", "parity_stuck", "device_behind_store", "drain_behind_store": return 1'b1;
       "vp_error", "restore_restart", "full_journal_error", "vp_register_write", "containment",
           "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address",
           "device_order", "device_before_issue", "device_read_outstanding",
@@ -2662,6 +3246,22 @@ module srr_directed_tests;
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
     case (name)
+      "landing_rollback":
+      fork
+        test_landing_rollback();
+      join
+      "parity_stuck":
+      fork
+        test_parity_stuck();
+      join
+      "device_behind_store":
+      fork
+        test_device_behind_store();
+      join
+      "drain_behind_store":
+      fork
+        test_drain_behind_store();
+      join
       "vp_error":
       fork
         test_vp_error();
