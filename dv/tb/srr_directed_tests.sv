@@ -1100,30 +1100,49 @@ module srr_directed_tests;
     end
   endtask
 
+  // Run t_fill with slow writes and the given RETRY_LIMIT until writes are outstanding and a new
+  // one is presented
+  task automatic start_with_writes(input string what, input srr_mode_e mode,
+                                   input int unsigned limit);
+    int unsigned waited;
+    srr_tb_top.u_tests.prepare(mode, "t_fill", "t_fill", 256);
+    srr_tb_top.u_mem.set_write_latency(60);
+    srr_tb_top.u_mem.set_ready_percent(100);
+    srr_tb_top.reg_write(RegRetryLimit, 32'(limit));
+    srr_tb_top.boot();
+    srr_tb_top.wait_cycles(300);
+    waited = 0;
+    while (!(writes_outstanding >= 4 && srr_tb_top.mem_axi_req.aw_valid) && waited < 20000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+    end
+    srr_tb_top.u_tests.check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
+  endtask
+
+  // Wait until every running core reaches halt; an escalation first fails the case
+  task automatic wait_halt_unless_escalated(input string what, output bit escalated);
+    escalated = 1'b0;
+    fork
+      srr_tb_top.wait_halt();
+      begin
+        wait (srr_tb_top.reset_request);
+        escalated = 1'b1;
+      end
+    join_any
+    disable fork;
+    srr_tb_top.u_tests.check(!escalated, {what, ": the block escalated"});
+  endtask
+
   // Escalation with writes in flight: no AWVALID after the flag, presented writes complete
   task automatic test_containment();
     for (int mode = 0; mode < 2; mode++) begin
-      int unsigned waited;
       longint unsigned flag_cycle;
       bit escalated;
       string what;
       what = $sformatf("containment: %s mode, RETRY_LIMIT 0",
                        srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
       begin_case(what);
-      srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_fill", "t_fill", 256);
-      srr_tb_top.u_mem.set_write_latency(60);
-      srr_tb_top.u_mem.set_ready_percent(100);
-      srr_tb_top.reg_write(RegRetryLimit, 32'd0);
-      srr_tb_top.boot();
-      srr_tb_top.wait_cycles(300);
-
-      // Inject with writes outstanding and a new write presented
-      waited = 0;
-      while (!(writes_outstanding >= 4 && srr_tb_top.mem_axi_req.aw_valid) && waited < 20000) begin
-        @(negedge srr_tb_top.clk);
-        waited++;
-      end
-      srr_tb_top.u_tests.check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
+      start_with_writes(what, srr_mode_e'(mode), 0);
       containment_armed = 1'b1;
       parity_now(0, flag_cycle);
       srr_tb_top.u_tests.note($sformatf(
@@ -1583,6 +1602,7 @@ module srr_directed_tests;
       int unsigned pushes;
       int unsigned sequence_reads;
       bit restarted;
+      bit escalated;
       string what;
       what = $sformatf("device %s: %s mode", step_name(step),
                        srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
@@ -1603,15 +1623,8 @@ module srr_directed_tests;
         wait_restart(0, 300, restarted);
         srr_tb_top.u_tests.check(restarted, {what, ": no restart after the error"});
       end
-      fork
-        srr_tb_top.wait_halt();
-        begin
-          wait (srr_tb_top.reset_request);
-          srr_tb_top.error({what, ": the block escalated"});
-        end
-      join_any
-      disable fork;
-      if (srr_tb_top.reset_request) begin
+      wait_halt_unless_escalated(what, escalated);
+      if (escalated) begin
         end_case(what, 0);
         continue;
       end
@@ -2155,7 +2168,6 @@ module srr_directed_tests;
       longint unsigned first_flag;
       longint unsigned flag;
       int unsigned limit;
-      int unsigned waited;
       int unsigned restarts_before[NumCores];
       int core;
       int ctx;
@@ -2179,20 +2191,7 @@ module srr_directed_tests;
           limit
       );
       begin_case(what);
-      srr_tb_top.u_tests.prepare(modes[variant], "t_fill", "t_fill", 256);
-      srr_tb_top.u_mem.set_write_latency(60);
-      srr_tb_top.u_mem.set_ready_percent(100);
-      srr_tb_top.reg_write(RegRetryLimit, 32'(limit));
-      srr_tb_top.boot();
-      srr_tb_top.wait_cycles(300);
-
-      // Hold the input with writes outstanding and a new write presented
-      waited = 0;
-      while (!(writes_outstanding >= 4 && srr_tb_top.mem_axi_req.aw_valid) && waited < 20000) begin
-        @(negedge srr_tb_top.clk);
-        waited++;
-      end
-      srr_tb_top.u_tests.check(writes_outstanding >= 4, {what, ": fewer than 4 writes in flight"});
+      start_with_writes(what, modes[variant], limit);
       clear_error_log();
       srr_tb_top.reg_write(RegErrCount, 32'h0);
       @(negedge srr_tb_top.clk);
@@ -2286,16 +2285,7 @@ module srr_directed_tests;
       behind_core  = 0;
       behind_armed = 1'b1;
       srr_tb_top.boot();
-      escalated = 1'b0;
-      fork
-        srr_tb_top.wait_halt();
-        begin
-          wait (srr_tb_top.reset_request);
-          escalated = 1'b1;
-        end
-      join_any
-      disable fork;
-      srr_tb_top.u_tests.check(!escalated, {what, ": the block escalated"});
+      wait_halt_unless_escalated(what, escalated);
       if (escalated) begin
         srr_tb_top.reset();
         end_case(what, 0);
