@@ -1121,15 +1121,12 @@ module srr_directed_tests;
 
   // Wait until every running core reaches halt; an escalation first fails the case
   task automatic wait_halt_unless_escalated(input string what, output bit escalated);
-    escalated = 1'b0;
     fork
       srr_tb_top.wait_halt();
-      begin
-        wait (srr_tb_top.reset_request);
-        escalated = 1'b1;
-      end
+      wait (srr_tb_top.reset_request);
     join_any
     disable fork;
+    escalated = srr_tb_top.reset_request;
     srr_tb_top.u_tests.check(!escalated, {what, ": the block escalated"});
   endtask
 
