@@ -183,7 +183,8 @@ as KNOWN without failing.
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Later design changes | reviewed on paper only | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) have not had one |
 | Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
-| Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
+| `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode (`t_fill`) such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
+| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates on the 16th error, 15 cycles after the first flag, where the Retry limit section of the specification allows at most RETRY_LIMIT + 1 errors (in lockstep and split mode). In all four variants ERR_ADDR holds a program address (0x800000F4, for example) for the logged parity or retry-limit error, where the Error log section gives 0 for an error with no address. No write issues after the escalation flag and the rest of the log is as specified |
 | `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
 | Open-entry double tag flips that escalate | failing campaign check | In `make campaign`, 17 of the 1,152 double flips of an open entry's tag escalated with cause 7 instead of rolling back as the specification states, and 12 shards fail on that check. No data reached memory wrongly (0 missed), but the cause has not been analysed. A further 27 such flips escalated for an allowed reason |
@@ -192,7 +193,8 @@ as KNOWN without failing.
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured on a machine that ran the full upset campaign at the same time. The journal testbench takes about 8 minutes in Verilator alone, and six of the mutant rows rebuild it, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
-| Device read behind a landing store, DRAINED behind a landing store | not covered at the top level | `make unit-journal` checks in every cycle that a ring reads empty only with no store of its context held, but no top-level run puts a device load or a drain request right behind a store with the memory model checking that the read or DRAINED follows the store's B |
+| Device read order check of the memory model in split mode | limit | The memory model cannot tell which ring a write comes from, because every write carries ID 0. In split mode it gives a write to the context of the program window it falls in, and a write outside both windows to both contexts. A write of core 1 into core 0's window (after a switch to split mode in `drain_switch`) therefore counts for context 0 |
+| Close window seen from the tag flops | limit | `landing_rollback` decides that a VP had closing stores still landing from the reference model's entries and the tag flops of the block (written and validated bits, read through `srr_upset_sites`). Only the choice of the case depends on them; every expected value comes from the reference model and the memory model |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
