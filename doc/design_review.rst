@@ -309,8 +309,10 @@ Findings
        squash, as its Conditions section does.
      - ``device_second_store`` (split mode, a rollback whose discard meets a waiting close)
        passes. Assertions ``a_discard_not_lost`` and ``a_discard_returns_claims`` in
-       ``srr_journal_checker.sv``. No test holds a store in the write stage by bank traffic and
-       raises the error one cycle after the VP.
+       ``srr_journal_checker.sv``. ``landing_rollback`` flags a parity error one cycle after a VP
+       whose closing entries are not all validated one cycle after it. Its split variants pass,
+       and every closing store reaches memory once. Its lockstep variants find no such VP, so no
+       test yet holds a lockstep store in the write stage by bank traffic (a known failure).
    * - R17
      - Split mode, ring 0 empty and the drain idle. Core 0 stores to memory word M in cycle a and
        issues a device load right behind it. M allocates a new entry and is in the select stage at
@@ -335,8 +337,11 @@ Findings
        VP that meets the last store in the insert pipeline. The check found no violation in the
        random phases before the change (about 90,000 ring checks) or after it (44,256 checks, the
        directed case included).
-       No top-level test yet puts a device load right behind a store with the memory model
-       checking that the device read follows the store's B.
+       At the top level, ``device_behind_store`` puts a device load right behind a store in each
+       of 12 steps, and ``drain_behind_store`` writes COMMAND.DRAIN 1 or 3 cycles after a store's
+       AW handshake. The memory model checks that every device read follows the B of every
+       earlier write of its context, and the test checks that STATUS.DRAINED reads 1 only after
+       the store's B. Both pass in lockstep and split mode.
    * - R18
      - RETRY_LIMIT 0. At a VP in cycle t store M is in the write stage, and a drain read holds its
        bank for a cycle, so M lands at the end of t+1 and its entry E is validated at the end of
@@ -434,8 +439,11 @@ Findings
        RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
        drain of the other ring stops for at most 16 cycles. The Retry limit section of the
        interface specification now says so.
-     - No test yet. A directed run in split mode can hold core 0's parity input high for 200 cycles
-       while core 1 stores and check that core 1 keeps retiring and context 0 escalates.
+     - ``parity_stuck`` holds a parity input high in lockstep and split mode with writes in
+       flight. Every variant escalates with no write after the flag and no restart. With
+       RETRY_LIMIT 3 the escalation comes on the 16th error, 15 cycles after the first flag, where
+       the Retry limit section allows at most RETRY_LIMIT + 1 errors, so the run is a known
+       failure. ERR_ADDR also holds a program address for the parity error instead of 0.
    * - R23
      - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
        entry passed the parity bit, so a load missed the entry and returned older memory data.
@@ -598,6 +606,13 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        It failed for a while on a reference-model fault: memory writes carry one AXI ID, and
        the model gave a burst of ring 1 to ring 0 when both rings held the same words. The model
        now prefers a ring whose validated entries cover the whole burst.
+   * - ``device_behind_store``, ``drain_behind_store``
+     - Pass in lockstep and split mode. Each of the 12 device reads of ``t_devload`` reaches
+       memory 7 to 9 cycles after the B of the store right before it, and STATUS.DRAINED first
+       reads 1 8 to 10 cycles after the B of a store that was taken 1 or 3 cycles before the
+       DRAIN write.
+   * - ``landing_rollback``, ``parity_stuck``
+     - Known failures, see the README. The split variants of ``landing_rollback`` pass.
    * - ``split_rollback_drain``
      - Pass. The check of a drained write now applies only when the reference model holds
        validated entries of the other ring at the flag, and counts AW handshakes in that ring's
