@@ -264,6 +264,8 @@ as KNOWN without failing.
 | Tag fault model restates the reduction | weakness found by reasoning | `dv/fault/srr_fault_tag_checks.sv` restates the per-bank reduction of `srr_journal_tags.sv`, which has no module of its own. Nothing checks that the two stay equal, so a change to the reduction must be made in both files |
 | Tag self-test at the top level and in synthesis | not run | The top-level test of the tag self-test registers is written separately from the specification and is not part of this landing. `make synth` has not been run since the tag self-test was added, so its cells and the timing of the landing multiplexer and the check-bit XOR ahead of the tag flops are not measured |
 | Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
+| `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode (`t_fill`) such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
+| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates on the 16th error, 15 cycles after the first flag, where the Retry limit section of the specification allows at most RETRY_LIMIT + 1 errors (in lockstep and split mode). In all four variants ERR_ADDR holds a program address (0x800000F4, for example) for the logged parity or retry-limit error, where the Error log section gives 0 for an error with no address. No write issues after the escalation flag and the rest of the log is as specified |
 | `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
 | Open-entry double tag flips that escalate | failing campaign check | In `make campaign`, 17 of the 1,152 double flips of an open entry's tag escalated with cause 7 instead of rolling back as the specification states, and 12 shards fail on that check. No data reached memory wrongly (0 missed), but the cause has not been analysed. A further 27 such flips escalated for an allowed reason |
@@ -272,7 +274,8 @@ as KNOWN without failing.
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured on a machine that ran the full upset campaign at the same time. The journal testbench takes about 8 minutes in Verilator alone, and six of the mutant rows rebuild it, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
-| Device read behind a landing store, DRAINED behind a landing store | not covered at the top level | `make unit-journal` checks in every cycle that a ring reads empty only with no store of its context held, but no top-level run puts a device load or a drain request right behind a store with the memory model checking that the read or DRAINED follows the store's B |
+| Device read order check of the memory model in split mode | limit | The memory model cannot tell which ring a write comes from, because every write carries ID 0. In split mode it gives a write to the context of the program window it falls in, and a write outside both windows to both contexts. A write of core 1 into core 0's window (after a switch to split mode in `drain_switch`) therefore counts for context 0 |
+| Close window seen from the tag flops | limit | `landing_rollback` decides that a VP had closing stores still landing from the reference model's entries and the tag flops of the block (written and validated bits, read through `srr_upset_sites`). Only the choice of the case depends on them. Every expected value comes from the reference model and the memory model |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | Ring of a drained write in the reference model | weakness found by reasoning | Every memory write carries ID 0, so the model finds the ring of a burst from its first beat. It prefers a ring whose validated entries cover every address of the burst, since both contexts hold the same words when the cores run one program (`drain_switch_error`). When both rings cover the burst and hold different data in a later beat, the model still picks ring 0 and reports an ordering error that the block did not make |
