@@ -37,6 +37,13 @@ module srr_ref_model
   localparam int unsigned AbortWindow = 4;
   localparam int unsigned MaxPrinted = 40;
   localparam int unsigned NumLoadClasses = 6;
+  localparam int unsigned MaxTrackedWrites = 4 * DrainOutstanding;
+  localparam int unsigned MaxDrainViews = 64;
+
+  // Word addresses of the self-test, in plain memory
+  localparam srr_word_addr_t SelfTestBase = srr_word_addr_t'(32'h9000_0000 >> 2);
+  localparam srr_word_addr_t SelfTestOther = srr_word_addr_t'(32'h9000_0100 >> 2);
+  localparam srr_word_addr_t SelfTestThird = srr_word_addr_t'(32'h9000_0200 >> 2);
 
   typedef enum int {
     ENTRY_OPEN,
@@ -65,6 +72,15 @@ module srr_ref_model
     logic [DrainBurstMax-1:0][WordAddrWidth-1:0] words;
     logic [DrainBurstMax-1:0][StrbWidth-1:0]     masks;
   } mem_txn_t;
+
+  // One assignment of the outstanding writes to rings that fits every beat so far. Every write
+  // carries ID 0, so when both rings hold the same words more than one assignment can stay open.
+  typedef struct {
+    int unsigned issued[NumContexts];
+    int unsigned freed[NumContexts];
+    int          ring[MaxTrackedWrites];
+    int unsigned taken[MaxTrackedWrites];
+  } drain_view_t;
 
   // Core-port request halves waiting for each other
   typedef struct {
@@ -126,9 +142,11 @@ module srr_ref_model
   logic [7:0] shadow[logic [31:0]];
   bit written_by[NumContexts][logic [31:0]];
 
-  // Memory port
+  // Memory port, and the ring assignments of its writes still possible
   mem_txn_t txn_q[$];
   srr_axi_w_t mem_w_q[$];
+  drain_view_t views[$];
+  bit quiet;
 
   // Core ports
   core_ax_t core_aw_q[NumCores][$];
@@ -210,6 +228,9 @@ module srr_ref_model
   // Reporting
   function automatic void fail(input string message);
     errors++;
+    if (quiet) begin
+      return;
+    end
     if (errors <= MaxPrinted) begin
       $display("[%0d] ERROR: srr_ref_model: %s", cycle, message);
     end else if (errors == MaxPrinted + 1) begin
@@ -398,6 +419,7 @@ module srr_ref_model
     end
     txn_q.delete();
     mem_w_q.delete();
+    clear_views();
 
     for (int core = 0; core < NumCores; core++) begin
       boot_addr[core] = '0;
@@ -417,6 +439,21 @@ module srr_ref_model
     end
     escalated = 1'b0;
     deferred_q.delete();
+  endfunction
+
+  // One assignment, with nothing issued
+  function automatic void clear_views();
+    drain_view_t view;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      view.issued[ctx] = 0;
+      view.freed[ctx]  = 0;
+    end
+    for (int index = 0; index < MaxTrackedWrites; index++) begin
+      view.ring[index]  = -1;
+      view.taken[index] = 0;
+    end
+    views.delete();
+    views.push_back(view);
   endfunction
 
   function automatic void forget_bytes(input srr_word_addr_t word_addr, input srr_strb_t mask);
@@ -956,14 +993,18 @@ module srr_ref_model
     int unsigned memory_lanes;
     int first_entry;
     int second_entry;
+    int unsigned unsure;
+    int unsigned unsure_lanes;
     bit found;
     logic [31:0] byte_addr;
     ctx = context_of(core);
+    unsure = maybe_freed(ctx);
     other = (ctx == 0) ? 1 : 0;
     data = '0;
     known = '0;
     journal_lanes = 0;
     memory_lanes = 0;
+    unsure_lanes = 0;
     first_entry = -1;
     second_entry = -1;
     for (int lane = 0; lane < StrbWidth; lane++) begin
@@ -975,9 +1016,15 @@ module srr_ref_model
       for (int index = journal[ctx].size() - 1; index >= 0; index--) begin
         if (!journal[ctx][index].device && journal[ctx][index].word_addr == addr[AddrWidth-1:2] &&
             journal[ctx][index].mask[lane]) begin
+          found = 1'b1;
+
+          // An entry freed in one ring assignment only may already have left the journal
+          if (index < int'(unsure)) begin
+            unsure_lanes++;
+            break;
+          end
           data[8*lane+:8] = journal[ctx][index].data[8*lane+:8];
           known[lane] = 1'b1;
-          found = 1'b1;
           journal_lanes++;
           if (first_entry < 0 || first_entry == index) begin
             first_entry = index;
@@ -1002,7 +1049,9 @@ module srr_ref_model
     check = known != '0;
 
     // Latency class from the sources
-    if (memory_lanes != 0) begin
+    if (unsure_lanes != 0) begin
+      load_class = NumLoadClasses - 1;
+    end else if (memory_lanes != 0) begin
       load_class = (journal_lanes != 0) ? 4 : 3;
     end else if (second_entry < 0) begin
       load_class = 0;
@@ -1190,10 +1239,9 @@ module srr_ref_model
   endfunction
 
   // Memory port: address, attributes and outstanding limits
-  function automatic void observe_mem_aw();
+  function automatic void observe_mem_aw(input srr_axi_ax_t aw);
     mem_txn_t txn;
-    srr_axi_ax_t aw;
-    aw = mem_axi_req_i.aw;
+    int slot;
     protocol_checks++;
     if (aw.id != MemWriteId || aw.size != 3'd2 || aw.burst != AxiBurstIncr || aw.lock != 1'b0 ||
         aw.cache != expected_cache(
@@ -1240,17 +1288,20 @@ module srr_ref_model
              ));
       end
     end
-    txn_q.push_back(txn);
-  endfunction
 
-  // Index of the drain head of a ring: its oldest entry not yet issued
-  function automatic int drain_head(input int ctx);
-    foreach (journal[ctx][index]) begin
-      if (journal[ctx][index].state != ENTRY_ISSUED) begin
-        return index;
+    // The write has no ring yet in any assignment
+    slot = txn_q.size();
+    if (slot >= MaxTrackedWrites) begin
+      fail($sformatf(
+           "memory AW %08x: %0d writes outstanding, more than the model tracks", aw.addr, slot + 1
+           ));
+    end else begin
+      foreach (views[index]) begin
+        views[index].ring[slot]  = -1;
+        views[index].taken[slot] = 0;
       end
     end
-    return -1;
+    txn_q.push_back(txn);
   endfunction
 
   function automatic bit beat_matches(input entry_t entry, input srr_word_addr_t word_addr,
@@ -1259,32 +1310,104 @@ module srr_ref_model
         (entry.data & lane_mask(w.strb)) == (w.data & lane_mask(w.strb));
   endfunction
 
-  // Whether a ring's validated entries from its drain head cover every address of the burst
-  function automatic bit burst_fits(input int ctx, input int txn_index);
-    int head;
-    head = drain_head(ctx);
-    if (head < 0) begin
+  // Whether the next entry a view would issue from a ring is validated and carries the beat
+  function automatic bit next_matches(input drain_view_t view, input int ctx,
+                                      input srr_word_addr_t word_addr, input srr_axi_w_t w);
+    int unsigned index;
+    index = view.issued[ctx];
+    if (index >= journal[ctx].size()) begin
       return 1'b0;
     end
-    for (int beat = 0; beat <= int'(txn_q[txn_index].len); beat++) begin
-      if (head + beat >= journal[ctx].size()) begin
+    return journal[ctx][index].state == ENTRY_VALIDATED && beat_matches(
+        journal[ctx][index], word_addr, w
+    );
+  endfunction
+
+  function automatic bit views_equal(input drain_view_t first, input drain_view_t second);
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      if (first.issued[ctx] != second.issued[ctx] || first.freed[ctx] != second.freed[ctx]) begin
         return 1'b0;
       end
-      if (journal[ctx][head+beat].state != ENTRY_VALIDATED || journal[ctx][head+beat].word_addr !=
-          txn_q[txn_index].addr[AddrWidth-1:2] + WordAddrWidth'(beat)) begin
+    end
+    for (int slot = 0; slot < txn_q.size() && slot < MaxTrackedWrites; slot++) begin
+      if (first.ring[slot] != second.ring[slot] || first.taken[slot] != second.taken[slot]) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  // One write beat with its address: it must be the next validated entry of its ring
+  // Keep one copy of each view, then mark the entries that every view has issued
+  function automatic void settle_views();
+    drain_view_t kept  [$];
+    int unsigned least;
+    foreach (views[index]) begin
+      bit duplicate;
+      duplicate = 1'b0;
+      foreach (kept[other]) begin
+        if (views_equal(views[index], kept[other])) begin
+          duplicate = 1'b1;
+          break;
+        end
+      end
+      if (!duplicate) begin
+        kept.push_back(views[index]);
+      end
+    end
+    views = kept;
+    if (views.size() > MaxDrainViews) begin
+      fail($sformatf(
+           "%0d ring assignments of the memory writes are open, more than the model tracks",
+           views.size()
+           ));
+      views = views[0:MaxDrainViews-1];
+    end
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      least = views[0].issued[ctx];
+      foreach (views[index]) begin
+        if (views[index].issued[ctx] < least) begin
+          least = views[index].issued[ctx];
+        end
+      end
+      for (int unsigned index = 0; index < least; index++) begin
+        journal[ctx][index].state = ENTRY_ISSUED;
+      end
+    end
+  endfunction
+
+  // Ring of a write when every view agrees on it, else -1
+  function automatic int agreed_ring(input int slot);
+    int ring;
+    ring = views[0].ring[slot];
+    foreach (views[index]) begin
+      if (views[index].ring[slot] != ring) begin
+        return -1;
+      end
+    end
+    return ring;
+  endfunction
+
+  // Entries of a ring that some view holds freed while another does not
+  function automatic int unsigned maybe_freed(input int ctx);
+    int unsigned most;
+    most = 0;
+    foreach (views[index]) begin
+      if (views[index].freed[ctx] > most) begin
+        most = views[index].freed[ctx];
+      end
+    end
+    return most;
+  endfunction
+
+  // One write beat with its address: in some view it is the next validated entry of the ring
+  // that the write drains. A write takes its ring at its first beat, every ring that fits is
+  // kept, and a later beat drops the views it does not fit, so the check fails only when no
+  // view is left.
   function automatic void check_beat(input int txn_index, input srr_axi_w_t w);
     srr_word_addr_t word_addr;
     int unsigned beat;
-    int ctx;
-    int head;
-    bit matched;
+    drain_view_t fitting[$];
+    bit device_fits;
     beat = txn_q[txn_index].beats;
     word_addr = txn_q[txn_index].addr[AddrWidth-1:2] + WordAddrWidth'(beat);
     beats_checked++;
@@ -1293,50 +1416,42 @@ module srr_ref_model
            ));
     end
 
-    // The first beat picks the ring, later beats stay in it. Both contexts can hold the same
-    // words when the cores run one program, so a ring whose validated entries cover the whole
-    // burst is preferred over one whose head matches the first beat only.
-    matched = 1'b0;
-    ctx = txn_q[txn_index].ctx;
-    if (ctx < 0) begin
-      for (int candidate = 0; candidate < NumContexts; candidate++) begin
-        if (mode == MODE_LOCKSTEP && candidate != 0) begin
-          continue;
+    // Extend every view that the beat fits
+    device_fits = 1'b0;
+    if (txn_index < MaxTrackedWrites) begin
+      foreach (views[index]) begin
+        drain_view_t view;
+        int ring;
+        view = views[index];
+        ring = view.ring[txn_index];
+        for (int candidate = 0; candidate < NumContexts; candidate++) begin
+          if ((ring >= 0 && candidate != ring) || (mode == MODE_LOCKSTEP && candidate != 0)) begin
+            continue;
+          end
+          if (next_matches(view, candidate, word_addr, w)) begin
+            drain_view_t extended;
+            extended = view;
+            if (journal[candidate][view.issued[candidate]].device == txn_q[txn_index].device) begin
+              device_fits = 1'b1;
+            end
+            extended.issued[candidate]++;
+            extended.ring[txn_index] = candidate;
+            extended.taken[txn_index]++;
+            fitting.push_back(extended);
+          end
         end
-        head = drain_head(candidate);
-        if (head >= 0 && journal[candidate][head].state == ENTRY_VALIDATED && beat_matches(
-                journal[candidate][head], word_addr, w
-            ) && burst_fits(
-                candidate, txn_index
-            )) begin
-          ctx = candidate;
-          break;
-        end
-      end
-    end
-    for (int candidate = 0; candidate < NumContexts && !matched; candidate++) begin
-      if (ctx >= 0 && candidate != ctx) begin
-        continue;
-      end
-      if (mode == MODE_LOCKSTEP && candidate != 0) begin
-        continue;
-      end
-      head = drain_head(candidate);
-      if (head >= 0 && journal[candidate][head].state == ENTRY_VALIDATED && beat_matches(
-              journal[candidate][head], word_addr, w
-          )) begin
-        matched = 1'b1;
-        ctx = candidate;
-        if (journal[candidate][head].device != txn_q[txn_index].device) begin
-          fail($sformatf(
-               "write %08x: device flag of the entry and of the region differ", {word_addr, 2'b00}
-               ));
-        end
-        journal[candidate][head].state = ENTRY_ISSUED;
       end
     end
 
-    if (!matched) begin
+    if (fitting.size() != 0) begin
+      views = fitting;
+      settle_views();
+      txn_q[txn_index].ctx = agreed_ring(txn_index);
+      if (!device_fits) begin
+        fail($sformatf(
+             "write %08x: device flag of the entry and of the region differ", {word_addr, 2'b00}));
+      end
+    end else begin
       string reason;
       reason = "it matches no predicted entry";
       for (int candidate = 0; candidate < NumContexts; candidate++) begin
@@ -1368,7 +1483,6 @@ module srr_ref_model
         shadow[{word_addr, 2'(lane)}] = w.data[8*lane+:8];
       end
     end
-    txn_q[txn_index].ctx = ctx;
     txn_q[txn_index].words[beat] = word_addr;
     txn_q[txn_index].masks[beat] = w.strb;
     txn_q[txn_index].beats = beat + 1;
@@ -1392,38 +1506,273 @@ module srr_ref_model
     end
   endfunction
 
-  // B frees the transaction's entries at the head of its ring
-  function automatic void observe_mem_b();
+  // B frees the transaction's entries at the head of its ring, in every view
+  function automatic void observe_mem_b(input srr_axi_b_t b);
     mem_txn_t txn;
+    bit decided;
     protocol_checks++;
     if (txn_q.size() == 0) begin
       fail("memory B with no write outstanding");
       return;
     end
     txn = txn_q.pop_front();
-    if (mem_axi_rsp_i.b.id != MemWriteId) begin
-      fail($sformatf("memory B carries ID %0d", mem_axi_rsp_i.b.id));
+    if (b.id != MemWriteId) begin
+      fail($sformatf("memory B carries ID %0d", b.id));
     end
     if (txn.beats != txn.len + 1) begin
       fail($sformatf("memory B for %08x before its last W beat", txn.addr));
     end
-    if (mem_axi_rsp_i.b.resp == AxiRespSlverr || mem_axi_rsp_i.b.resp == AxiRespDecerr) begin
+    if (b.resp == AxiRespSlverr || b.resp == AxiRespDecerr) begin
       slverr_responses++;
       for (int beat = 0; beat < int'(txn.beats); beat++) begin
         forget_bytes(txn.words[beat], txn.masks[beat]);
       end
     end
-    if (txn.ctx < 0) begin
-      return;
-    end
-    transactions_checked++;
-    for (int beat = 0; beat < int'(txn.beats); beat++) begin
-      if (journal[txn.ctx].size() == 0 || journal[txn.ctx][0].state != ENTRY_ISSUED) begin
-        fail($sformatf("memory B for %08x frees an entry that was not issued", txn.addr));
-        break;
+
+    decided = 1'b1;
+    foreach (views[index]) begin
+      if (views[index].ring[0] < 0) begin
+        decided = 1'b0;
+      end else begin
+        views[index].freed[views[index].ring[0]] += views[index].taken[0];
       end
-      void'(journal[txn.ctx].pop_front());
+      for (int slot = 0; slot + 1 < MaxTrackedWrites; slot++) begin
+        views[index].ring[slot]  = views[index].ring[slot+1];
+        views[index].taken[slot] = views[index].taken[slot+1];
+      end
+      views[index].ring[MaxTrackedWrites-1]  = -1;
+      views[index].taken[MaxTrackedWrites-1] = 0;
     end
+    if (decided) begin
+      transactions_checked++;
+    end
+    settle_views();
+
+    // Drop the entries that every view has freed
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      int unsigned common;
+      common = views[0].freed[ctx];
+      foreach (views[index]) begin
+        if (views[index].freed[ctx] < common) begin
+          common = views[index].freed[ctx];
+        end
+      end
+      for (int unsigned count = 0; count < common; count++) begin
+        void'(journal[ctx].pop_front());
+      end
+      foreach (views[index]) begin
+        views[index].freed[ctx] -= common;
+        views[index].issued[ctx] -= common;
+      end
+    end
+  endfunction
+
+  // Self-test of the drain check: made-up journals and writes, with the block idle
+  function automatic void self_test_entry(input int ctx, input srr_word_addr_t word_addr,
+                                          input srr_word_t data, input entry_state_e state);
+    entry_t entry;
+    entry.serial = entry_serial++;
+    entry.position = tail_position[ctx];
+    entry.word_addr = word_addr;
+    entry.mask = '1;
+    entry.data = data;
+    entry.device = 1'b0;
+    entry.state = state;
+    journal[ctx].push_back(entry);
+    tail_position[ctx] = (tail_position[ctx] + 1) % ring_size();
+  endfunction
+
+  // Write sequential words from word_addr, then answer them when asked
+  function automatic void self_test_write(input srr_word_addr_t word_addr,
+                                          input srr_word_t data[DrainBurstMax],
+                                          input int unsigned beats, input bit respond);
+    srr_axi_ax_t aw;
+    srr_axi_w_t  w;
+    aw = '0;
+    aw.id = MemWriteId;
+    aw.addr = {word_addr, 2'b00};
+    aw.len = 8'(beats - 1);
+    aw.size = 3'd2;
+    aw.burst = AxiBurstIncr;
+    aw.cache = expected_cache(aw.addr);
+    observe_mem_aw(aw);
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      w.data = data[beat];
+      w.strb = '1;
+      w.last = beat + 1 == beats;
+      mem_w_q.push_back(w);
+    end
+    pair_beats();
+    if (respond) begin
+      self_test_response();
+    end
+  endfunction
+
+  function automatic void self_test_response();
+    srr_axi_b_t b;
+    b.id   = MemWriteId;
+    b.resp = AxiRespOkay;
+    observe_mem_b(b);
+  endfunction
+
+  function automatic void self_test_begin(output int unsigned start);
+    reset_model();
+    mode  = MODE_SPLIT;
+    start = errors;
+  endfunction
+
+  // Compare the errors of one case with what it must give
+  function automatic int unsigned self_test_end(input string name, input int unsigned start,
+                                                input bit faulty);
+    int unsigned found;
+    check_drained();
+    found = errors - start;
+    if ((found != 0) != faulty) begin
+      $display("[%0d] ERROR: srr_ref_model: self-test, %s: %0d errors, expected %s", cycle, name,
+               found, faulty ? "at least one" : "none");
+      return 1;
+    end
+    $display("[%0d] srr_ref_model: self-test, %s: %0d errors, as expected", cycle, name, found);
+    return 0;
+  endfunction
+
+  // Run every case of the self-test and return the number that gave the wrong verdict. Call it
+  // between clock edges while the block is idle and unconfigured, right after a reset. The
+  // model's error count, counters and memory image are restored afterwards.
+  function automatic int unsigned self_test();
+    logic [7:0] saved_shadow[logic [31:0]];
+    int unsigned saved_errors;
+    longint unsigned saved_beats;
+    longint unsigned saved_transactions;
+    longint unsigned saved_protocol;
+    int unsigned wrong;
+    int unsigned start;
+    srr_word_t data[DrainBurstMax];
+    saved_shadow = shadow;
+    saved_errors = errors;
+    saved_beats = beats_checked;
+    saved_transactions = transactions_checked;
+    saved_protocol = protocol_checks;
+    quiet = 1'b1;
+    wrong = 0;
+    data = '{default: '0};
+
+    // Both rings cover the burst, and ring 1 differs in its second beat
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase + 1, 32'h3333_0001, ENTRY_VALIDATED);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h3333_0001;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    data[1] = 32'h2222_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    wrong += self_test_end("both rings cover a burst that differs in a later beat", start, 1'b0);
+
+    // Identical bursts in both rings, answered before a later write tells the rings apart
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestOther, 32'h4444_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestThird, 32'h5555_0001, ENTRY_VALIDATED);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h2222_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    data[0] = 32'h5555_0001;
+    self_test_write(SelfTestThird, data, 1, 1'b1);
+    data[0] = 32'h1111_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b0);
+    data[0] = 32'h4444_0000;
+    self_test_write(SelfTestOther, data, 1, 1'b0);
+    self_test_response();
+    self_test_response();
+    wrong += self_test_end("identical bursts in both rings, told apart later", start, 1'b0);
+
+    // A burst drained twice
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestOther, 32'h4444_0001, ENTRY_VALIDATED);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h2222_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    data[0] = 32'h4444_0001;
+    self_test_write(SelfTestOther, data, 1, 1'b1);
+    wrong += self_test_end("a burst drained twice", start, 1'b1);
+
+    // A burst drained twice while its first copy is outstanding, with the same words in ring 1
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h2222_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b0);
+    self_test_write(SelfTestBase, data, 2, 1'b0);
+    self_test_write(SelfTestBase, data, 2, 1'b0);
+    self_test_response();
+    self_test_response();
+    self_test_response();
+    wrong += self_test_end("a burst of two identical rings drained three times", start, 1'b1);
+
+    // Bursts of one ring drained out of order
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestOther, 32'h4444_0000, ENTRY_VALIDATED);
+    data[0] = 32'h4444_0000;
+    self_test_write(SelfTestOther, data, 1, 1'b1);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h2222_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    wrong += self_test_end("bursts of one ring drained out of order", start, 1'b1);
+
+    // Entries of one ring joined into a burst against their ring order
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase + 1, 32'h2222_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h2222_0000;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    wrong += self_test_end("a burst whose beats reverse the ring order", start, 1'b1);
+
+    // One burst taking its beats from both rings
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(0, SelfTestOther, 32'h4444_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase + 1, 32'h3333_0001, ENTRY_VALIDATED);
+    data[0] = 32'h1111_0000;
+    data[1] = 32'h3333_0001;
+    self_test_write(SelfTestBase, data, 2, 1'b1);
+    data[0] = 32'h4444_0000;
+    self_test_write(SelfTestOther, data, 1, 1'b1);
+    wrong += self_test_end("a burst with beats from both rings", start, 1'b1);
+
+    // A write of ring 1's unvalidated entry while ring 0 holds the word validated
+    self_test_begin(start);
+    self_test_entry(0, SelfTestBase, 32'h1111_0000, ENTRY_VALIDATED);
+    self_test_entry(1, SelfTestBase, 32'h9999_0001, ENTRY_OPEN);
+    data[0] = 32'h9999_0001;
+    self_test_write(SelfTestBase, data, 1, 1'b1);
+    data[0] = 32'h1111_0000;
+    self_test_write(SelfTestBase, data, 1, 1'b1);
+    journal[1].delete();
+    wrong += self_test_end("an unvalidated entry drained from the other ring", start, 1'b1);
+
+    // Back to the state of an idle block after reset
+    reset_model();
+    quiet = 1'b0;
+    shadow = saved_shadow;
+    errors = saved_errors;
+    beats_checked = saved_beats;
+    transactions_checked = saved_transactions;
+    protocol_checks = saved_protocol;
+    return wrong;
   endfunction
 
   // Memory reads: attributes, and device reads only on an empty journal
@@ -1589,6 +1938,7 @@ module srr_ref_model
 
   initial begin
     errors = 0;
+    quiet = 1'b0;
     cycle = 0;
     entry_serial = 0;
     reset_high_count = 0;
@@ -1658,14 +2008,14 @@ module srr_ref_model
 
       // Memory port
       if (mem_axi_req_i.aw_valid && mem_axi_rsp_i.aw_ready) begin
-        observe_mem_aw();
+        observe_mem_aw(mem_axi_req_i.aw);
       end
       if (mem_axi_req_i.w_valid && mem_axi_rsp_i.w_ready) begin
         mem_w_q.push_back(mem_axi_req_i.w);
       end
       pair_beats();
       if (mem_axi_rsp_i.b_valid && mem_axi_req_i.b_ready) begin
-        observe_mem_b();
+        observe_mem_b(mem_axi_rsp_i.b);
       end
       if (mem_axi_req_i.ar_valid && mem_axi_rsp_i.ar_ready) begin
         observe_mem_ar();

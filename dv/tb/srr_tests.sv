@@ -1874,6 +1874,17 @@ module srr_tests;
     end
   endtask
 
+  // Drain check of the reference model on made-up journals
+  task automatic test_model_selftest();
+    int unsigned wrong;
+    note("model_selftest: drain check of the reference model on made-up journals");
+    @(negedge srr_tb_top.clk);
+    wrong = srr_tb_top.u_model.self_test();
+    check(wrong == 0, $sformatf(
+          "model_selftest: %0d cases of the drain check gave the wrong verdict", wrong));
+    note($sformatf("model_selftest: %0d cases gave the wrong verdict", wrong));
+  endtask
+
   // Test selection. Start each test in a fork of its own, so that Verilator builds it as a
   // separate coroutine, because inlined together the tests make one C++ function too large to
   // compile in reasonable time.
@@ -1951,6 +1962,10 @@ module srr_tests;
       "device_pairs":
       fork
         test_device_pairs();
+      join
+      "model_selftest":
+      fork
+        test_model_selftest();
       join
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase

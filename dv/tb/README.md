@@ -235,6 +235,13 @@ functions of the model:
 | `error_count()` | Before and after each test; the difference counts as failures of the test |
 | `preset_word(addr, data)` | When a program is loaded, for every word of the program image and of its golden region |
 | `check_drained()` | At the end of `quiesce()`, when the journal should be empty |
+| `self_test()` | In the `model_selftest` test, right after the reset: it feeds the drain check made-up journals and writes and returns the number of cases with the wrong verdict |
+
+Every memory write carries ID 0, so a burst does not name its ring. The model keeps every
+assignment of the outstanding writes to rings that fits the beats seen so far, and a later beat
+or write drops the assignments it does not fit. A beat fails only when it fits no assignment. A
+load lane whose newest byte lies in an entry that one assignment has freed and another has not
+is left unchecked, because the block may already read it from memory.
 
 | Port | Type | Connected to |
 |---|---|---|
