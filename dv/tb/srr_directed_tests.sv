@@ -2158,7 +2158,9 @@ module srr_directed_tests;
     end
   endtask
 
-  // Single-bit upset in a protected tag field of a validated entry: repaired, nothing changes
+  // Single-bit upset in a protected tag field of a validated entry: repaired, nothing changes.
+  // The entry may belong to an epoch whose stores are still landing, which is validated data as
+  // well. RETRY_LIMIT is 0, so a rollback would show as an escalation with cause 11.
   task automatic test_tag_repair_top();
     for (int variant = 0; variant < 4; variant++) begin
       srr_mode_e mode;
@@ -2178,6 +2180,7 @@ module srr_directed_tests;
       srr_tb_top.u_tests.prepare(mode, "t_repair", "t_repair", 16);
       srr_tb_top.u_mem.set_write_latency(race ? 40 : 300);
       srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.reg_write(RegRetryLimit, 32'd0);
       srr_tb_top.boot();
       srr_tb_top.wait_cycles(1500);
       for (int round = 0; round < 3; round++) begin
@@ -2211,11 +2214,6 @@ module srr_directed_tests;
           waited++;
           if (!race) begin
             pick_unread_entry(ctx, 0, index, slot, address);
-
-            // The block may still be validating the entries of a VP in its close window
-            if (slot >= 0 && !srr_tb_top.u_sites.entry_validated(slot)) begin
-              slot = -1;
-            end
           end else if (srr_tb_top.u_mem.b_queue.size() != 0 && !srr_tb_top.u_mem.b_valid_q &&
                        srr_tb_top.u_mem.b_queue[0].due <= srr_tb_top.u_mem.cycle &&
                        srr_tb_top.u_model.txn_q.size() != 0 &&
@@ -2448,14 +2446,16 @@ module srr_directed_tests;
     end
   endtask
 
-  // ECC upsets in an entry of the epoch that a VP has just closed, while its stores may still be
-  // landing. The entry is validated data from the VP on, so a single error is corrected and a
-  // double error escalates.
+  // Upsets in an entry of the epoch that a VP has just closed, 1 or 2 cycles after the VP, while
+  // its stores may still be landing. The entry is validated data from the cycle after the VP, so
+  // a single error is corrected or repaired and a double error escalates. RETRY_LIMIT is 0, so a
+  // rollback would show as an escalation with cause 11.
   task automatic test_close_window_error();
-    for (int variant = 0; variant < 8; variant++) begin
+    for (int variant = 0; variant < 16; variant++) begin
       srr_mode_e mode;
       int unsigned offset;
       int unsigned bits;
+      bit tag;
       int ctx;
       longint unsigned open_serials[$];
       longint unsigned closing[$];
@@ -2464,23 +2464,28 @@ module srr_directed_tests;
       int unsigned waited;
       bit injected;
       logic [31:0] address;
+      logic [31:0] logged_address;
       logic [JournalRamWidth-1:0] mask;
       logic [31:0] corrected_before;
       logic [31:0] corrected_after;
       logic [31:0] rollbacks_before;
       logic [31:0] rollbacks_after;
+      logic [31:0] cause;
       string what;
       mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
       offset = 1 + (variant / 2) % 2;
-      bits = 1 + variant / 4;
+      bits = 1 + (variant / 4) % 2;
+      tag = variant >= 8;
       ctx = 0;
       mask = (bits == 1) ? DataSingleFlip : DataDoubleFlip;
+      cause = tag ? TagParityCause : ((bits == 1) ? JournalSingleCause : JournalDoubleCause);
       what = $sformatf(
-          "close_window_error: %s mode, %s ECC upset %0d cycle%s after the VP",
+          "close_window_error: %s mode, %s %s upset %0d cycle%s after the VP",
           srr_tb_top.u_tests.mode_name(
               mode
           ),
           bits == 1 ? "single" : "double",
+          tag ? "tag" : "ECC",
           offset,
           offset == 1 ? "" : "s"
       );
@@ -2496,6 +2501,7 @@ module srr_directed_tests;
       // Validated entries stay for the loads behind them
       srr_tb_top.u_mem.set_write_latency(200);
       srr_tb_top.u_mem.set_ready_percent(100);
+      srr_tb_top.reg_write(RegRetryLimit, 32'd0);
       srr_tb_top.boot();
       srr_tb_top.wait_cycles(100);
       clear_error_log();
@@ -2505,19 +2511,20 @@ module srr_directed_tests;
       // Track the open entries; at a VP they are the closing epoch
       injected = 1'b0;
       attempts = 0;
-      waited   = 0;
-      address  = '0;
+      waited = 0;
+      address = '0;
+      logged_address = '0;
       seen_vps = vp_cycles[ctx].size();
       open_serials.delete();
-      while (!injected && attempts < 12 && waited < 100000 &&
+      while (!injected && attempts < 40 && waited < 200000 &&
              (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
         @(negedge srr_tb_top.clk);
         waited++;
         if (vp_cycles[ctx].size() != seen_vps) begin
           int slot;
-          int position;
           int entry_index;
           logic [JournalRamWidth-1:0] original;
+          logic [31:0] flipped;
           bit held;
           seen_vps = vp_cycles[ctx].size();
           closing  = open_serials;
@@ -2527,37 +2534,62 @@ module srr_directed_tests;
           end
           attempts++;
 
-          // The newest entry of the closing epoch, the one most likely still landing
+          // The newest entry of the closing epoch that the block holds; a tag upset needs it
+          // still unvalidated in the block, which is the close window
           repeat (offset - 1) @(negedge srr_tb_top.clk);
           slot = -1;
           entry_index = -1;
           for (int index = srr_tb_top.u_model.journal[ctx].size() - 1; index >= 0; index--) begin
             bit closing_entry;
+            int candidate;
+            logic [31:0] word;
             closing_entry = 1'b0;
             foreach (closing[item]) begin
               if (closing[item] == srr_tb_top.u_model.journal[ctx][index].serial) begin
                 closing_entry = 1'b1;
               end
             end
-            if (slot < 0 && closing_entry) begin
+            if (slot >= 0 || !closing_entry) begin
+              continue;
+            end
+            word = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+            candidate =
+                slot_of_entry(ctx, 32'(srr_tb_top.u_model.journal[ctx][index].position), word);
+            if (candidate >= 0 && (!tag || !srr_tb_top.u_sites.entry_validated(candidate))) begin
+              slot = candidate;
               entry_index = index;
-              address = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
-              position = int'(srr_tb_top.u_model.journal[ctx][index].position);
-              slot = slot_of_entry(ctx, 32'(position), address);
+              address = word;
+            end
+            if (!tag) begin
+              break;
             end
           end
           if (slot < 0) begin
-            srr_tb_top.u_tests.note(
-                $sformatf(
-                "%s: VP in cycle %0d, closing entry not yet in the journal", what, vp_cycles[ctx][$]
-                ));
+            srr_tb_top.u_tests.note($sformatf(
+                                    "%s: VP in cycle %0d, no closing entry %s",
+                                    what,
+                                    vp_cycles[ctx][$],
+                                    tag ? "held unvalidated in the journal" : "yet in the journal"
+                                    ));
             continue;
           end
           if (bits == 2) begin
             forbid_from(ctx, entry_index);
           end
-          original = srr_tb_top.u_sites.journal_word(32'(slot));
-          srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+
+          // Flip a word-address bit of the tag (two for a double upset) or SRAM data bits
+          if (tag) begin
+            logic [WordAddrWidth-1:0] word_flips;
+            word_flips = (bits == 1) ? WordAddrWidth'(32'h4) : WordAddrWidth'(32'h28);
+            flipped = address ^ {word_flips, 2'b00};
+            logged_address = (bits == 1) ? address : flipped;
+            srr_tb_top.u_sites.flip_journal_tag(32'(slot),
+                                                (TagInfoWidth + TagCheckWidth)'(word_flips));
+          end else begin
+            logged_address = address;
+            original = srr_tb_top.u_sites.journal_word(32'(slot));
+            srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+          end
           srr_tb_top.u_tests.note($sformatf(
                                   "%s: VP in cycle %0d, entry %0d (%08x, validated %0d) flipped in cycle %0d",
                                   what,
@@ -2570,12 +2602,26 @@ module srr_directed_tests;
                                   srr_tb_top.cycle
                                   ));
 
-          // A store landing after the flip overwrites it; that upset never happened, so retry
+          // A store landing after the flip writes the entry again. For a single tag flip every
+          // order of landing and repair gives the same log, so only the other upsets retry.
           held = 1'b1;
-          repeat (3) begin
-            @(negedge srr_tb_top.clk);
-            if (srr_tb_top.u_sites.journal_word(32'(slot)) != (original ^ mask)) begin
-              held = 1'b0;
+          if (!tag) begin
+            repeat (3) begin
+              @(negedge srr_tb_top.clk);
+              if (srr_tb_top.u_sites.journal_word(32'(slot)) != (original ^ mask)) begin
+                held = 1'b0;
+              end
+            end
+          end else if (bits == 2) begin
+            for (int step = 0; step < 20; step++) begin
+              @(negedge srr_tb_top.clk);
+              if (srr_tb_top.u_sites.entry_address(32'(slot)) != flipped) begin
+                held = 1'b0;
+                break;
+              end
+              if (srr_tb_top.reset_request || srr_tb_top.u_sites.entry_validated(slot)) begin
+                break;
+              end
             end
           end
           if (!held) begin
@@ -2583,6 +2629,28 @@ module srr_directed_tests;
                 $sformatf("%s: the flip of entry %0d was overwritten by its store", what, slot));
             if (bits == 2) begin
               forbidden_armed = 1'b0;
+            end
+
+            // A double tag flip that a landing ended may still have been decoded
+            if (tag) begin
+              srr_tb_top.wait_cycles(50);
+              if (srr_tb_top.reset_request) begin
+                srr_tb_top.u_tests.note({what, ": escalated on the overwritten flip, run again"});
+                if (mode == MODE_SPLIT) begin
+                  srr_tb_top.u_tests.prepare(mode, "t_repair", "t_repair", 16);
+                end else begin
+                  srr_tb_top.u_tests.prepare(mode, "t_sources", "t_sources", 256);
+                end
+                srr_tb_top.u_mem.set_write_latency(200);
+                srr_tb_top.u_mem.set_ready_percent(100);
+                srr_tb_top.reg_write(RegRetryLimit, 32'd0);
+                srr_tb_top.boot();
+                srr_tb_top.wait_cycles(100);
+                seen_vps = vp_cycles[ctx].size();
+              end
+              clear_error_log();
+              srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_before);
+              rollbacks(rollbacks_before);
             end
             continue;
           end
@@ -2614,7 +2682,7 @@ module srr_directed_tests;
       end
 
       if (bits == 1) begin
-        // Corrected and logged, no rollback, memory as the golden run
+        // Corrected or repaired and logged, no rollback, memory as the golden run
         srr_tb_top.wait_cycles(400);
         srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
         rollbacks(rollbacks_after);
@@ -2628,7 +2696,7 @@ module srr_directed_tests;
                                  corrected_before,
                                  corrected_after
                                  ));
-        check_logged(what, JournalSingleCause, 1'b0, address);
+        check_logged(what, cause, 1'b0, logged_address);
         if (!srr_tb_top.reset_request) begin
           srr_tb_top.u_tests.finish_program();
         end
@@ -2640,8 +2708,8 @@ module srr_directed_tests;
         if (escalated) begin
           srr_tb_top.wait_cycles(2);
           check_contained(what, reset_request_flag());
-          check_escalated(what, JournalDoubleCause);
-          check_logged(what, JournalDoubleCause, 1'b1, address);
+          check_escalated(what, cause);
+          check_logged(what, cause, 1'b1, logged_address);
         end
         srr_tb_top.reset();
         end_case(what, 0);
