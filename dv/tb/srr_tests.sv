@@ -1874,6 +1874,185 @@ module srr_tests;
     end
   endtask
 
+  // Tag checker self-test: APB timing of ST_TAG_STATUS reads against the START write
+  localparam int unsigned TagRunCycles = 49 * JournalEntries + 5;
+  localparam logic [31:0] TagBusy = 32'h0000_0001;
+  localparam logic [31:0] TagDone = 32'h0000_0002;
+  localparam logic [31:0] TagFail = 32'h0000_0004;
+  localparam logic [31:0] TagResultMask = 32'h00FF_7F07;
+
+  bit tag_watch;
+  longint unsigned tag_cycle;
+  longint unsigned tag_setup;
+  longint unsigned tag_start;
+  longint unsigned tag_read_cycles[$];
+  logic [31:0] tag_read_values[$];
+
+  initial begin
+    tag_watch = 1'b0;
+    tag_cycle = 0;
+  end
+
+  // Record the access phase of an accepted START and the setup phase of every status read
+  always @(posedge srr_tb_top.clk) begin
+    tag_cycle++;
+    if (tag_watch && srr_tb_top.apb_req.psel) begin
+      if (!srr_tb_top.apb_req.penable) begin
+        tag_setup = tag_cycle;
+      end else if (srr_tb_top.apb_rsp.pready && !srr_tb_top.apb_rsp.pslverr) begin
+        if (srr_tb_top.apb_req.pwrite && srr_tb_top.apb_req.paddr == RegStTagCommand) begin
+          tag_start = tag_cycle;
+        end
+        if (!srr_tb_top.apb_req.pwrite && srr_tb_top.apb_req.paddr == RegStTagStatus) begin
+          tag_read_cycles.push_back(tag_setup);
+          tag_read_values.push_back(srr_tb_top.apb_rsp.prdata);
+        end
+      end
+    end
+  end
+
+  function automatic logic [31:0] tag_result(input bit fail, input int unsigned first,
+                                             input int unsigned count);
+    return TagDone | (fail ? TagFail : 32'h0) | (32'(first) << 8) | (32'(count) << 16);
+  endfunction
+
+  // One run: START, the refused writes of a run, then reads across its end. Every read is
+  // checked against the cycle of its setup phase; reads before cycle clean_before must show no
+  // failing entry.
+  task automatic tag_selftest_run(input string what, input logic [31:0] expected,
+                                  input longint unsigned clean_before);
+    logic [31:0] value;
+    int unsigned polls;
+    longint unsigned elapsed;
+    tag_read_cycles.delete();
+    tag_read_values.delete();
+    tag_start = 0;
+    expect_write_okay(RegStTagCommand, 32'h1, {what, ": START"});
+    check(tag_start != 0, {what, ": START write not seen on APB"});
+    read_register(RegStTagStatus, value);
+    expect_write_error(RegStTagCommand, 32'h1, {what, ": START during a run"});
+    expect_write_error(RegCtrl, CtrlSelftest, {what, ": CTRL during a run"});
+    expect_write_error(RegCommand, CommandStart, {what, ": COMMAND.START during a run"});
+    expect_write_okay(RegStJPattern0, 32'h0BAD_F00D, {what, ": self-test pattern during a run"});
+    read_register(RegStTagStatus, value);
+
+    // Poll across the last cycles of the run
+    elapsed = tag_cycle - tag_start;
+    if (elapsed + 24 < TagRunCycles) begin
+      srr_tb_top.wait_cycles(32'(TagRunCycles - 24 - elapsed));
+    end
+    polls = 0;
+    do begin
+      read_register(RegStTagStatus, value);
+      polls++;
+    end while ((value & TagBusy) != 0 && polls < TagRunCycles);
+    read_register(RegStTagStatus, value);
+
+    // Each read against the cycle of its setup phase
+    foreach (tag_read_cycles[index]) begin
+      longint unsigned phase;
+      logic [31:0] seen;
+      phase = tag_read_cycles[index] - tag_start;
+      seen  = tag_read_values[index];
+      if (phase >= 1 && phase <= TagRunCycles) begin
+        check((seen & (TagBusy | TagDone)) == TagBusy, $sformatf(
+              "%s: ST_TAG_STATUS %08x in cycle %0d of the run, expected BUSY 1 and DONE 0",
+              what,
+              seen,
+              phase
+              ));
+        if (phase < clean_before) begin
+          check((seen & (TagFail | 32'h00FF_7F00)) == 0, $sformatf(
+                "%s: ST_TAG_STATUS %08x in cycle %0d, before any wrong verdict is possible",
+                what,
+                seen,
+                phase
+                ));
+        end
+      end else if (phase > TagRunCycles) begin
+        check(seen == expected, $sformatf(
+              "%s: ST_TAG_STATUS %08x in cycle %0d, after the run of %0d cycles, expected %08x",
+              what,
+              seen,
+              phase,
+              TagRunCycles,
+              expected
+              ));
+      end
+    end
+    note($sformatf(
+         "%s: ST_TAG_STATUS %08x after the run, expected %08x, %0d reads checked",
+         what,
+         value,
+         expected,
+         tag_read_cycles.size()
+         ));
+  endtask
+
+  // Nothing of a run reaches the journal, the log, the counters or the interrupts
+  task automatic tag_selftest_quiet(input string what);
+    logic [31:0] total;
+    expect_register(RegOccupancy, 32'h0, 32'hFFFF_FFFF, {what, ": OCCUPANCY"});
+    expect_register(RegPeakOccupancy, 32'h0, 32'hFFFF_FFFF, {what, ": PEAK_OCCUPANCY"});
+    expect_register(RegErrInfo, 32'h0, 32'hFFFF_FFFF, {what, ": ERR_INFO"});
+    expect_register(RegErrCount, 32'h0, 32'hFFFF_FFFF, {what, ": ERR_COUNT"});
+    expect_register(RegIrqStatus, 32'h0, 32'hFFFF_FFFF, {what, ": IRQ_STATUS"});
+    expect_register(RegCntCorrected, 32'h0, 32'hFFFF_FFFF, {what, ": CNT_CORRECTED"});
+    expect_register(RegCntUncorrectable, 32'h0, 32'hFFFF_FFFF, {what, ": CNT_UNCORRECTABLE"});
+    expect_register(RegStatus, 32'h0, 32'hFFFF_FFFF, {what, ": STATUS"});
+    read_rollbacks(total);
+    check(total == 0, $sformatf("%s: %0d rollbacks counted", what, total));
+    check(!srr_tb_top.irq && !srr_tb_top.reset_request, {what, ": irq_o or reset_request_o high"});
+  endtask
+
+  // Tag checker self-test runs before START: clean, one entry stuck at 0, one stuck at 1, clean
+  // again, then a program on the journal the runs leave
+  task automatic test_tag_selftest();
+    int unsigned low;
+    int unsigned high;
+    prepare(MODE_LOCKSTEP, "sort", "", 256);
+    tag_watch = 1'b1;
+    note("tag_selftest: registers before a run");
+    expect_register(RegStTagStatus, 32'h0, 32'hFFFF_FFFF, "tag_selftest: reset value");
+    expect_write_error(RegStTagCommand, 32'h1, "tag_selftest: START with CTRL.SELFTEST 0");
+    expect_write_okay(RegCtrl, CtrlSelftest, "tag_selftest: CTRL.SELFTEST");
+    expect_write_error(RegStTagCommand, 32'h0, "tag_selftest: write without START");
+    expect_write_error(RegStTagCommand, 32'h3, "tag_selftest: START with a reserved bit");
+    expect_register(RegStTagStatus, 32'h0, 32'hFFFF_FFFF, "tag_selftest: after refused writes");
+
+    note("tag_selftest: clean run");
+    tag_selftest_run("tag_selftest: clean run", tag_result(1'b0, 0, 0), TagRunCycles + 1);
+    tag_selftest_quiet("tag_selftest: after the clean run");
+
+    // Entry low fails alone; nothing of it can show before its own tags are written
+    low = draw_range(2, JournalEntries - 1);
+    note($sformatf("tag_selftest: check output of entry %0d stuck at 0", low));
+    @(negedge srr_tb_top.clk);
+    srr_tb_top.u_sites.stick_tag_check(low, 1'b0);
+    tag_selftest_run($sformatf("tag_selftest: entry %0d stuck at 0", low), tag_result(1'b1, low, 1),
+                     49 * longint'(low));
+
+    high = draw_range(0, JournalEntries - 1);
+    note($sformatf("tag_selftest: check output of entry %0d stuck at 1", high));
+    @(negedge srr_tb_top.clk);
+    srr_tb_top.u_sites.stick_tag_check(high, 1'b1);
+    tag_selftest_run($sformatf("tag_selftest: entry %0d stuck at 1", high), tag_result(
+                     1'b1, 0, JournalEntries), 1);
+    @(negedge srr_tb_top.clk);
+    srr_tb_top.u_sites.release_tag_check();
+
+    note("tag_selftest: clean run after the release");
+    tag_selftest_run("tag_selftest: clean run after the release", tag_result(1'b0, 0, 0),
+                     TagRunCycles + 1);
+    tag_selftest_quiet("tag_selftest: after every run");
+    tag_watch = 1'b0;
+
+    // CTRL without SELFTEST, then START and the program against its golden state
+    note("tag_selftest: sort in lockstep on the journal the runs left");
+    srr_tb_top.boot();
+    finish_program();
+  endtask
+
   // Drain check of the reference model on made-up journals
   task automatic test_model_selftest();
     int unsigned wrong;
@@ -1966,6 +2145,10 @@ module srr_tests;
       "model_selftest":
       fork
         test_model_selftest();
+      join
+      "tag_selftest":
+      fork
+        test_tag_selftest();
       join
       default: srr_tb_top.error($sformatf("unknown test %s", name));
     endcase

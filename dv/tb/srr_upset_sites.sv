@@ -45,6 +45,11 @@ module srr_upset_sites
   int unsigned checkpoint_slot;
   logic [CheckpointCodeWidth-1:0] checkpoint_mask;
 
+  int unsigned stuck_requests;
+  int unsigned stuck_slot;
+  logic stuck_value;
+  bit stuck_armed;
+
   // Accesses to the watched SRAM row after a flip; the first one decides whether it is read
   int unsigned watch_slot;
   bit watch_armed;
@@ -55,6 +60,8 @@ module srr_upset_sites
     ram_requests = 0;
     tag_requests = 0;
     checkpoint_requests = 0;
+    stuck_requests = 0;
+    stuck_armed = 1'b0;
     watch_armed = 1'b0;
     watch_read = 1'b0;
     watch_rewritten = 1'b0;
@@ -115,6 +122,18 @@ module srr_upset_sites
         release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].mask_field_q;
         release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].device_field_q;
         release srr_tb_top.u_dut.u_journal.u_tags.g_fields[slot].check_field_q;
+      end
+    end
+  end
+
+  // Tag check output of one entry held at a value, for the tag checker self-test. Every other
+  // entry's output is released, so one request moves the stuck output or ends it.
+  for (genvar slot = 0; slot < JournalEntries; slot++) begin : g_stuck
+    always @(stuck_requests) begin
+      if (stuck_armed && stuck_slot == slot) begin
+        force srr_tb_top.u_dut.u_journal.u_tags.g_check[slot].entry_error = stuck_value;
+      end else begin
+        release srr_tb_top.u_dut.u_journal.u_tags.g_check[slot].entry_error;
       end
     end
   end
@@ -189,6 +208,19 @@ module srr_upset_sites
     checkpoint_slot = slot;
     checkpoint_mask = mask;
     checkpoint_requests++;
+  endtask
+
+  // Hold the tag check output of one entry at a value, only while CTRL.SELFTEST is 1
+  task automatic stick_tag_check(input int unsigned slot, input logic value);
+    stuck_slot  = slot;
+    stuck_value = value;
+    stuck_armed = 1'b1;
+    stuck_requests++;
+  endtask
+
+  task automatic release_tag_check();
+    stuck_armed = 1'b0;
+    stuck_requests++;
   endtask
 
   function automatic logic [JournalRamWidth-1:0] journal_word(input int unsigned slot);
