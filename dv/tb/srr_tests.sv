@@ -1879,7 +1879,6 @@ module srr_tests;
   localparam logic [31:0] TagBusy = 32'h0000_0001;
   localparam logic [31:0] TagDone = 32'h0000_0002;
   localparam logic [31:0] TagFail = 32'h0000_0004;
-  localparam logic [31:0] TagResultMask = 32'h00FF_7F07;
 
   bit tag_watch;
   longint unsigned tag_cycle;
@@ -1928,8 +1927,8 @@ module srr_tests;
     tag_read_values.delete();
     tag_start = 0;
     expect_write_okay(RegStTagCommand, 32'h1, {what, ": START"});
-    check(tag_start != 0, {what, ": START write not seen on APB"});
     read_register(RegStTagStatus, value);
+    check(tag_start != 0, {what, ": START write not seen on APB"});
     expect_write_error(RegStTagCommand, 32'h1, {what, ": START during a run"});
     expect_write_error(RegCtrl, CtrlSelftest, {what, ": CTRL during a run"});
     expect_write_error(RegCommand, CommandStart, {what, ": COMMAND.START during a run"});
@@ -1947,6 +1946,7 @@ module srr_tests;
       polls++;
     end while ((value & TagBusy) != 0 && polls < TagRunCycles);
     read_register(RegStTagStatus, value);
+    @(negedge srr_tb_top.clk);
 
     // Each read against the cycle of its setup phase
     foreach (tag_read_cycles[index]) begin
