@@ -1875,7 +1875,7 @@ module srr_tests;
   endtask
 
   // Tag checker self-test: APB timing of ST_TAG_STATUS reads against the START write
-  localparam int unsigned TagRunCycles = 49 * JournalEntries + 5;
+  localparam longint unsigned TagRunCycles = 49 * JournalEntries + 5;
   localparam logic [31:0] TagBusy = 32'h0000_0001;
   localparam logic [31:0] TagDone = 32'h0000_0002;
   localparam logic [31:0] TagFail = 32'h0000_0004;
