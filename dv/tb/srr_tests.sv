@@ -1921,7 +1921,7 @@ module srr_tests;
   task automatic tag_selftest_run(input string what, input logic [31:0] expected,
                                   input longint unsigned clean_before);
     logic [31:0] value;
-    int unsigned polls;
+    longint unsigned polls;
     longint unsigned elapsed;
     tag_read_cycles.delete();
     tag_read_values.delete();
