@@ -2449,9 +2449,11 @@ module srr_directed_tests;
   // Upsets in an entry of the epoch that a VP has just closed, 1 or 2 cycles after the VP, while
   // its stores may still be landing. The entry is validated data from the cycle after the VP, so
   // a single error is corrected or repaired and a double error escalates. RETRY_LIMIT is 0, so a
-  // rollback would show as an escalation with cause 11.
+  // rollback would show as an escalation with cause 11. Tag upsets run in split mode only,
+  // because no lockstep run of t_sources left a closing entry unvalidated 1 or 2 cycles after
+  // its VP in 40 VPs.
   task automatic test_close_window_error();
-    for (int variant = 0; variant < 16; variant++) begin
+    for (int variant = 0; variant < 12; variant++) begin
       srr_mode_e mode;
       int unsigned offset;
       int unsigned bits;
@@ -2472,10 +2474,16 @@ module srr_directed_tests;
       logic [31:0] rollbacks_after;
       logic [31:0] cause;
       string what;
-      mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
-      offset = 1 + (variant / 2) % 2;
-      bits = 1 + (variant / 4) % 2;
       tag = variant >= 8;
+      if (tag) begin
+        mode   = MODE_SPLIT;
+        offset = 1 + (variant - 8) % 2;
+        bits   = 1 + (variant - 8) / 2;
+      end else begin
+        mode   = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+        offset = 1 + (variant / 2) % 2;
+        bits   = 1 + variant / 4;
+      end
       ctx = 0;
       mask = (bits == 1) ? DataSingleFlip : DataDoubleFlip;
       cause = tag ? TagParityCause : ((bits == 1) ? JournalSingleCause : JournalDoubleCause);
