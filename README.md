@@ -283,6 +283,7 @@ as KNOWN without failing.
 | Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
 | New checkers in the top-level runs | not run | `make unit-sequencer`, `make unit-drain` and `make unit-journal` pass with `srr_recovery_checker`, `srr_drain_order_checker` and `srr_journal_owner_checker`. The top-level runs, which bind all three through `rtl/sva/srr_sva.f`, have not been run with them |
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
+| Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
 
 ## Repository
 
