@@ -1047,8 +1047,13 @@ module srr_journal_tb;
     end
   endtask
 
-  // Run one clock cycle of stimulus and checks
-  task automatic step();
+  // Run one clock cycle of stimulus and checks. Verilator inlines a task into every caller, and the
+  // inlined copies of this body took minutes to build, so the body runs in a process of its own and
+  // step only hands the cycle to it.
+  event step_begin;
+  event step_end;
+
+  always @(step_begin) begin
     @(negedge clk);
     process_events();
     check_state();
@@ -1062,6 +1067,12 @@ module srr_journal_tb;
     seen_forward_grant = forward_read_grant;
     seen_drain_grant = drain_read_grant;
     sample_coverage();
+    ->step_end;
+  end
+
+  task automatic step();
+    ->step_begin;
+    @(step_end);
   endtask
 
   // Count the pipeline situations the random traffic reached
