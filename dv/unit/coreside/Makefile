@@ -4,15 +4,20 @@ ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/coreside
 SEED  ?= 1
 
+# The run is short, so the model is compiled without optimization. Verilator's DFG pass renames
+# its temporaries after any RTL change, so it is off to let a mutant build take the unchanged
+# objects from ccache.
+OPT_FAST ?= -O0
+
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD
+VFLAGS = -fno-dfg --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
 	@echo "coreside: building"
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/coreside/tb.f --top-module srr_coreside_tb \
 	  -Mdir $(BUILD) -o srr_coreside_tb >/dev/null
-	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_coreside_tb.mk >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_coreside_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
 	@echo "coreside: running with seed $(SEED)"
 	$(BUILD)/srr_coreside_tb +seed=$(SEED) | tee $(BUILD)/run.log
 	grep -q "coreside: PASS" $(BUILD)/run.log

@@ -5,8 +5,13 @@ BUILD ?= $(ROOT)/build/unit/drain
 SEED  ?= 1
 DEPTH ?= 128
 
+# The run is short, so the model is compiled without optimization. Verilator's DFG pass renames
+# its temporaries after any RTL change, so it is off to let a mutant build take the unchanged
+# objects from ccache.
+OPT_FAST ?= -O0
+
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = -fno-dfg --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
@@ -14,7 +19,7 @@ test:
 	@mkdir -p $(BUILD)/$(DEPTH)
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/drain/tb.f --top-module srr_drain_tb \
 	  -GJournalDepth=$(DEPTH) -Mdir $(BUILD)/$(DEPTH) -o srr_drain_tb >/dev/null
-	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_drain_tb.mk >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_drain_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
 	@echo "drain: running with seed $(SEED)"
 	$(BUILD)/$(DEPTH)/srr_drain_tb +seed=$(SEED) +verilator+seed+$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
 	grep -q "drain: PASS" $(BUILD)/$(DEPTH)/run.log

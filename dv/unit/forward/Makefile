@@ -5,8 +5,13 @@ BUILD ?= $(ROOT)/build/unit/forward
 SEED  ?= 1
 DEPTH ?= 128
 
+# The model is compiled with -O1, which builds faster than the default -Os and runs about as fast.
+# Verilator's DFG pass renames its temporaries after any RTL change, so it is off to let a mutant
+# build take the unchanged objects from ccache.
+OPT_FAST ?= -O1
+
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = -fno-dfg --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
 
 .PHONY: test
 test:
@@ -14,7 +19,7 @@ test:
 	@mkdir -p $(BUILD)/$(DEPTH)
 	cd $(ROOT) && verilator $(VFLAGS) -GDepth=$(DEPTH) -f dv/unit/forward/tb.f \
 	  --top-module srr_forward_tb -Mdir $(BUILD)/$(DEPTH) -o srr_forward_tb >/dev/null
-	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_forward_tb.mk >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_forward_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
 	@echo "forward: running with seed $(SEED)"
 	$(BUILD)/$(DEPTH)/srr_forward_tb +seed=$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
 	grep -q "forward: PASS" $(BUILD)/$(DEPTH)/run.log
