@@ -10,13 +10,13 @@ MUTANTS_RESULTS := $(addprefix $(MUTANTS_BUILD)/,$(addsuffix .result,$(MUTANTS_I
 
 mutants: $(MUTANTS_RESULTS)
 	@echo "mutants: judging $(words $(MUTANTS_IDS)) rows"
-	python3 scripts/mutants.py judge --build $(MUTANTS_BUILD)
+	python3 scripts/mutants.py judge $(MUTANTS_BUILD)
 
 # Start a row once the unmutated test of its unit has passed
 define MUTANT_RULE
 $(MUTANTS_BUILD)/$(1).result: unit-$(2) mutants-force
 	@mkdir -p $(MUTANTS_BUILD)
-	+python3 scripts/mutants.py run $(1) --build $(MUTANTS_BUILD) --timeout $(MUTANTS_TIMEOUT)
+	+python3 scripts/mutants.py run $(1) $(MUTANTS_BUILD) $(MUTANTS_TIMEOUT)
 endef
 $(foreach row,$(MUTANTS_IDS),$(eval $(call MUTANT_RULE,$(row),$(shell \
   awk -F'\t' '$$1 == "$(row)" { print $$2 }' $(MUTANTS_TABLE)))))
