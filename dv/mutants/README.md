@@ -8,20 +8,21 @@ testbench's own cycle watchdog is.
 
 ## The draw
 
-`scripts/mutants.py draw --seed N` reads the RTL files of each unit and collects candidate lines:
-statements that contain an operator from the list below. Comments, declarations, generate
-conditions, `for` headers, lines that name the reset input and lines that occur twice in one file
-are left out, and so are the assertion files. Reset values are candidates. The candidates are
-shuffled once with GNU `shuf`, fed a random source derived from the seed, and the rows are taken
-in that order. Every draw records its seed in a comment line of the table.
+`scripts/mutants.py draw SEED` reads the RTL files of each unit and collects candidate lines. A
+candidate is an `if` condition or an assignment that ends on its own line and contains an operator
+from the list below. Declarations, `for` headers, lines that name the reset input, lines with a
+string, system task or macro, and lines that occur twice in one file are left out, and so are the
+assertion files. Reset values are candidates. The candidates are shuffled with GNU `shuf`, fed a
+random source made from the seed, and the rows are taken in that order. Every draw records its
+seed in a comment line of the table.
 
 The 30 rows are spread over the units in proportion to their lines of logic, with at least two per
-unit. Half of them are in control logic and half in data paths. A line counts as control when it
-is an if or case condition, when it assigns a signal named for state, valid, ready, enable,
-select, grant, count or pointer (or a similar handshake word), or when it assigns a logical or
-comparison result or a one-bit constant. Every other line counts as data. The operator of each
-row is picked from those that apply to its line with a generator seeded by the seed and the row
-number, and so is the place on the line when the operator occurs more than once.
+unit, and half of them are in control logic. A line counts as control when it is an `if`
+condition, when it assigns a signal named for state, valid, ready, enable, select, grant, count or
+pointer (or a similar handshake word), or when its right side is a logical or comparison result or
+a one-bit constant. Every other line counts as data. The operator of each row is picked from
+those that apply to its line with a generator seeded by the seed and the row number, and so is the
+place on the line when the operator occurs more than once.
 
 | operator | change |
 |---|---|
@@ -31,24 +32,25 @@ number, and so is the place on the line when the operator occurs more than once.
 | lor-land | `\|\|` becomes `&&` |
 | and-or | binary `&` becomes `\|` |
 | or-and | binary `\|` becomes `&` |
-| plus-minus | `+ 1` becomes `- 1` |
-| minus-plus | `- 1` becomes `+ 1` |
-| one-zero | `1'b1` becomes `1'b0` |
-| zero-one | `1'b0` becomes `1'b1` |
 | lt-le | `<` becomes `<=` |
 | le-lt | `<=` (a comparison) becomes `<` |
 | gt-ge | `>` becomes `>=` |
 | ge-gt | `>=` becomes `>` |
+| plus-minus | `+ 1` becomes `- 1` |
+| minus-plus | `- 1` becomes `+ 1` |
+| one-zero | `1'b1` becomes `1'b0` |
+| zero-one | `1'b0` becomes `1'b1` |
 | invert-if | `if (c)` becomes `if (!(c))` |
 | swap-ternary | `c ? a : b` becomes `c ? b : a` |
-| drop-or-term | one term of an `\|` or `\|\|` chain is removed |
+| drop-or-term | the last term of an `\|` or `\|\|` chain, or one before a closing parenthesis, is removed |
 | drop-not | a `!` or `~` in front of an operand is removed |
 
 The table is committed before any run. A row leaves it only when its fault does not build or its
 line is gone (the old text is no longer found in the file), and a comment line then says so. A
-later draw only adds rows, at most as many as the table lacks of 30. It fills the shares that
-have fallen short, with the control and data split of the first draw, and numbers the new rows
-after the highest number used so far.
+later draw only adds rows. It fills what the table lacks of each unit's share and of each half,
+and numbers the new rows after the highest number used so far. The rows M01 to M31 were drawn by
+an earlier and longer version of the script, so drawing again with their seeds does not give them
+back.
 
 ## Running
 
@@ -60,28 +62,28 @@ make mutants
 
 Each row is a make target of its own (`build/mutants/<id>.result`) that starts once the unmutated
 test of its unit has passed, so rows run in parallel with each other and with the rest of
-`make test`, as many at a time as `JOBS` allows. The C++ of a mutated testbench is compiled
-without optimization, except for the forwarding testbench, whose simulation is long, and through
-`ccache` when it is installed. The target prints one line per row and closes with
-`mutants: N passed, N failed`. A row passes when it is killed, when it survives and its
-disposition column says `equivalent` and its proof holds, or when it survives and the column
-says `waived:` followed by the reason. At most two rows may be waived. A row fails when it
-survives otherwise, does not build, runs past `MUTANTS_TIMEOUT` (1,800 seconds) or has lost its
-line.
+`make test`, as many at a time as `JOBS` allows. A row's copy of the repository is in
+`build/mutants/<id>/root`, with its build and its `run.log` next to it. The mutated testbench is
+built with the unit's own flags, so that `ccache` serves every object that the fault did not
+change. The target prints one line per row and closes with `mutants: N passed, N failed`.
+
+A row is killed when its unit test fails after the build, which includes a stop by the
+testbench's cycle watchdog or by an assertion. A row passes when it is killed, when it survives
+and its disposition column says `equivalent` and its proof holds, or when it survives and the
+column says `waived:` followed by the reason. At most two rows may be waived. A row fails when it
+survives otherwise, does not build, runs past `MUTANTS_TIMEOUT` (1,800 seconds of wall time) or
+has lost its line.
 
 The runner finds a row by its old text. It takes the recorded line when that line still holds the
 text, otherwise the one line of the file that does, so a row survives edits that move its line. A
 row whose text is gone, or is found on more than one line away from its recorded one, is
 reported as `gone`.
 
-You can also run one row, apply one row to a copy to look at it, or take a row out of the table
-when it no longer builds or its line is gone:
+You can run one row by itself, or judge the rows that have run:
 
 ```
-python3 scripts/mutants.py run M03 --build build/mutants
-python3 scripts/mutants.py apply M03 build/mutants/look
-python3 scripts/mutants.py drop M13 "its line is gone"
-python3 scripts/mutants.py draw --seed N
+python3 scripts/mutants.py run M03 build/mutants
+python3 scripts/mutants.py judge build/mutants
 ```
 
 An equivalence proof is an eqy configuration `dv/mutants/<id>.eqy`, in which `@GOLD@` and `@GATE@`
@@ -89,8 +91,7 @@ stand for the repository and the mutated copy.
 
 ## Results
 
-The table was drawn with seed 17988 and committed before any run. Drawing again with that seed
-from the RTL as it stood at the draw gives the same 30 rows. The first run, against the
+The table was drawn with seed 17988 and committed before any run. The first run, against the
 committed RTL and unit tests, killed 27 of the 30 rows. The three survivors changed behavior that
 the unit tests did not check, so none of them was equivalent, and each unit test got a stronger
 check that kills it:
@@ -147,4 +148,10 @@ is still found, but the rows have not been run against that RTL.
 
 In that CI run the rows started as soon as the unmutated test of their unit had passed and shared
 the job slots with the top-level runs, so the mutants have no wall time of their own. The six
-journal rows finished last, because every one of them compiles the large journal testbench.
+journal rows finished last, because every one of them built the journal testbench from scratch.
+
+The rows were run again with `make lint elab unit-test mutants formal` and `JOBS=2` on a clean
+clone, after the journal testbench and the unit build flags changed (README, CI time). All 30 rows
+were killed, against the RTL of that commit, on which 25 rows sit on moved lines and are found by
+their old text. The rows took 6.2 minutes of CPU time together, 19 to 28 s for each journal row
+and 4 to 20 s for the others.
