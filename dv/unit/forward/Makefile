@@ -5,9 +5,9 @@ BUILD ?= $(ROOT)/build/unit/forward
 SEED  ?= 1
 DEPTH ?= 128
 
-# The model is compiled with -O1, which builds faster than the default -Os and runs about as fast.
-# Verilator's DFG pass renames its temporaries after any RTL change, so it is off to let a mutant
-# build take the unchanged objects from ccache.
+# The model is compiled with -O1, which builds as fast as the default -Os and runs faster. Verilator's
+# DFG pass renames its temporaries after any RTL change, so it is off to let a mutant build take the
+# unchanged objects from ccache.
 OPT_FAST ?= -O1
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
