@@ -36,14 +36,17 @@ SKIPPED = re.compile(
     r"^(logic|wire|bit|int|genvar|input|output|localparam|parameter|typedef|import|module|"
     r"function|task|always\w*|initial|assert|cover|property|for|foreach)\b|rst_ni|[$\"`]")
 CONDITION = re.compile(r"^(end\s+)?(else\s+)?if\s*(?=\()")
-ASSIGNMENT = re.compile(r"^(assign\s+)?(?P<lhs>[\w.]+(\s*\[[^\]]*\])*(\.\w+(\[[^\]]*\])*)*)\s*<?=\s")
+ASSIGNMENT = re.compile(
+    r"^(assign\s+)?(?P<lhs>[\w.]+(\s*\[[^\]]*\])*(\.\w+(\[[^\]]*\])*)*)\s*<?=\s")
 ONE = r"(1|\d*'[bdh]0*1|\w+'\(1\))\b"
 
 # Fault operators in their fixed order: name, pattern on the mutable part, replacement
 COMPARISONS = [("eq-ne", "==", "!="), ("ne-eq", "!=", "=="), ("land-lor", "&&", "||"),
                ("lor-land", "||", "&&"), ("and-or", "&", "|"), ("or-and", "|", "&"),
-               ("lt-le", "<", "<="), ("le-lt", "<=", "<"), ("gt-ge", ">", ">="), ("ge-gt", ">=", ">")]
-OPERATORS = [(name, r"(?<= )" + re.escape(old) + "(?= )", new) for name, old, new in COMPARISONS] + [
+               ("lt-le", "<", "<="), ("le-lt", "<=", "<"), ("gt-ge", ">", ">="),
+               ("ge-gt", ">=", ">")]
+OPERATORS = [(name, r"(?<= )" + re.escape(old) + "(?= )", new)
+             for name, old, new in COMPARISONS] + [
     ("plus-minus", r"(?<= )\+(?= " + ONE + ")", "-"),
     ("minus-plus", r"(?<= )-(?= " + ONE + ")", "+"),
     ("one-zero", r"(?<![\w'])1'b1\b", "1'b0"),
@@ -171,7 +174,11 @@ def draw(seed):
     if sum(halves.values()) > 0:
         say(f"draw: {sum(halves.values())} rows could not be filled")
 
-    # Append the draw to the table
+    # Append the draw to the table, whose first line says what the rows are
+    comments = comments or [
+        "# Mutation table. Every row is a deliberate test bug: a one-line fault that is applied to "
+        "a copy of the repository, never to the working tree, and run against the unit test named "
+        "in its row."]
     comments.append(f"# Draw with seed {seed}: M{first:02d} to M{number - 1:02d}")
     text = "\n".join(comments + ["\t".join(COLUMNS)] +
                      ["\t".join(str(row[column]) for column in COLUMNS) for row in rows])
