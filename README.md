@@ -77,12 +77,57 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator and the AXI request compare, and kyupy stuck-at simulation of the self-test pattern list (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
 
-`.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and elaboration clean,
-the nine unit testbenches passing, all 48 top-level runs passing with no known failure listed,
-the four proofs passing, the coverage above its targets, and all 30 mutant rows killed. It took
-38 minutes 14 seconds of wall time (`time .ci/run`), with 177 minutes of CPU time, while the
-full `make campaign` ran on the same 8 cores. The requirements aim at half an hour once
-coverage, formal and mutants are in CI. The time has not been measured on an idle machine.
+The last full `.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and
+elaboration clean, the nine unit testbenches passing, all 48 top-level runs passing with no known
+failure listed, the four proofs passing, the coverage above its targets, and all 30 mutant rows
+killed. The requirements aim at half an hour of wall time once coverage, formal and mutants are in
+CI.
+
+### CI time
+
+The table gives the CPU time (user and system) of the targets that `.ci/run` runs, measured with
+`/usr/bin/time` for every recipe on a clean clone with an empty `build/ccache`, with `JOBS=2` on an
+8-core machine that other builds shared. The load on the machine differed between the two
+measurements, so a target that did not change can read up to a third apart (lint). The "before"
+column is the repository as it stood before the changes listed under the table. The wall time of a
+whole `.ci/run` on an idle machine is measured when the work is merged, and it is not given here.
+
+| Target | Before, CPU min | Now, CPU min | Measured by |
+|---|---:|---:|---|
+| Lint: Verilator three times, slang three times, Verible | 0.4 | 0.5 | `make lint` |
+| Elaboration at both sizes | 0.2 | 0.2 | `make elab` |
+| Journal unit testbench | 21.5 | 1.5 | `make unit-journal` |
+| The other eight unit testbenches | 6.0 | 3.7 | `make unit-test` |
+| 30 mutant rows | more than 48 | 6.2 | `make mutants` |
+| Four proofs and their SVA run | not measured | 1.9 | `make formal` |
+| Top-level programs and golden state | 0.3 | 0.3 | `make dv-programs dv-golden` |
+| Top-level bench build (Verilator 2.8, C++ 17.1) | 19.9 | 19.9 | `make dv-sim` |
+| 42 of the 48 top-level runs | 35.8 | 35.8 | `make top-test` |
+| Coverage merge and report | not measured | not measured | `make coverage` |
+
+Before the changes, each of the six journal rows of the mutant table built the journal testbench
+again, at `-O0`, so those rows took more than 48 minutes in Verilator alone. They were not run to
+the end in the "before" measurement, and only one other row was (16 s, now 4 s). Nothing changed in
+the proofs, so their time is the same before and after. The top-level bench and its runs were not
+changed, so their figures were measured once, on the "before" tree. Only 42 of the 48 runs were
+measured, all of them passing, at 51 s each on average. If the other six take the same, the whole of
+CI comes to about 75 minutes of CPU time now, of which the top-level bench build and runs take 61.
+On 2 cores that is at least 38 minutes of wall time.
+
+These changes made the same checks cheaper:
+
+- The journal testbench runs its cycle body (`step`) in a process of its own. Verilator inlines
+  every task into each of its callers, and the body reached the main `initial` block through
+  dozens of nested calls, so the model came to 257 MB of C++ and took 8 minutes of CPU time in
+  Verilator and 13 more in the compiler. It is now 18 MB. With seed 1 the testbench prints the
+  same lines, counts included, as before.
+- The unit testbenches whose run took a second or less are compiled with `-O0`, and the journal
+  and forwarding testbenches with `-O1`, instead of Verilator's default `-Os`. One 1.1 MB file of
+  the checkpoint testbench took 100 s at `-Os` and 7 s at `-O0`.
+- The unit testbenches are built with `-fno-dfg`, and a mutant row builds its testbench with the
+  unit's own flags. Verilator's DFG pass renumbers its temporaries after any change to the RTL,
+  which changes the model's header and so every object. Without it a mutant build changes only a
+  few files, and `ccache` serves the rest from the unit's own build.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -191,7 +236,7 @@ as KNOWN without failing.
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
-| CI wall time 38 minutes against the half-hour aim (`time .ci/run`) | missed target | Measured on a machine that ran the full upset campaign at the same time. The journal testbench takes about 8 minutes in Verilator alone, and six of the mutant rows rebuild it, and the coverage-instrumented top-level bench and the mutant builds share the 8 cores |
+| CI wall time against the half-hour aim (`time .ci/run`) | not measured | The last measured run took 38 minutes on a machine that ran the full upset campaign at the same time. The CPU time of every target since the changes is under "CI time", where the top-level bench build and its runs are now the largest part. The wall time on an idle machine has not been measured since |
 | Device read behind a landing store, DRAINED behind a landing store | not covered at the top level | `make unit-journal` checks in every cycle that a ring reads empty only with no store of its context held, but no top-level run puts a device load or a drain request right behind a store with the memory model checking that the read or DRAINED follows the store's B |
 | Layout (`make pnr`) | not run | The reduced-depth layout has not been run; the power grid for the SRAM macros is not configured |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
