@@ -67,9 +67,17 @@ module srr_campaign;
   int unsigned rollbacks_since_vp[NumContexts];
   bit discard_seen[NumContexts];
   bit validate_seen[NumContexts];
+  bit closing[NumContexts];
 
   always @(posedge srr_tb_top.clk) begin
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      // Hold the closing mark from the VP until every written entry of the ring is validated
+      if (closing[ctx] && ring_settled(ctx)) begin
+        closing[ctx] = 1'b0;
+      end
+      if (srr_tb_top.validate[ctx]) begin
+        closing[ctx] = 1'b1;
+      end
       if (srr_tb_top.validate[ctx]) begin
         last_vp_cycle[ctx] = srr_tb_top.cycle;
         rollbacks_since_vp[ctx] = 0;
@@ -87,6 +95,27 @@ module srr_campaign;
       end
     end
   end
+
+  // Ring p of split mode holds the slots of bank p
+  function automatic int ring_of_slot(input int unsigned slot);
+    return (srr_tb_top.mode == MODE_SPLIT) ? int'(slot % NumBanks) : 0;
+  endfunction
+
+  // No written entry of the ring waits for its validate
+  function automatic bit ring_settled(input int ctx);
+    for (int unsigned slot = 0; slot < JournalEntries; slot++) begin
+      if (ring_of_slot(
+              slot
+          ) == ctx && srr_tb_top.u_sites.entry_occupied(
+              slot
+          ) && !srr_tb_top.u_sites.entry_validated(
+              slot
+          )) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // A trap or SYSTEM commit of the context since its last VP, the flipped record included
   function automatic bit system_window(input int ctx);
@@ -344,11 +373,11 @@ module srr_campaign;
     case (item.site)
       SITE_JOURNAL_WORD, SITE_JOURNAL_TAG: begin
         item.slot = occupied[draw()%occupied.size()];
-        item.validated = srr_tb_top.u_sites.entry_validated(item.slot);
         item.address = srr_tb_top.u_sites.entry_address(item.slot);
+        item.ctx = ring_of_slot(item.slot);
 
-        // Ring p of split mode holds the slots of bank p
-        item.ctx = (srr_tb_top.mode == MODE_SPLIT) ? int'(item.slot % NumBanks) : 0;
+        // An entry of the closing epoch holds validated data from the cycle after its VP
+        item.validated = srr_tb_top.u_sites.entry_validated(item.slot) || closing[item.ctx];
         item.core = item.ctx;
         item.mask =
             draw_mask((item.site == SITE_JOURNAL_WORD) ? JournalRamWidth : TagBits, item.bits);

@@ -1846,16 +1846,19 @@ module srr_journal_tb;
     end
   end
 
-  // Flip tag bits of an entry of the closing epoch, in the VP cycle or in the cycle after it while
-  // a store of the epoch still lands. The store goes to another word or into the flipped entry
-  // itself. Every such upset is an error in validated data: repaired, or escalated when two field
-  // bits flip, and never reported as open data.
+  // Flip tag bits of an entry in the VP cycle, or of an entry of the closing epoch in the cycle
+  // after it while a store of the epoch still lands. The store goes to another word or into the
+  // flipped entry itself. An upset in the VP cycle holds the VP off and is open data. An upset in
+  // the close window is an error in validated data: repaired, or escalated when two field bits
+  // flip, and never reported as open data.
   task automatic close_window_tests();
     int unsigned repaired;
     int unsigned escalated;
-    $display("journal: tag upsets in entries of the closing epoch");
+    int unsigned held_off;
+    $display("journal: tag upsets in the VP cycle and in entries of the closing epoch");
     repaired = 0;
     escalated = 0;
+    held_off = 0;
     expect_errors = 1'b1;
     for (int variant = 0; variant < 5; variant++) begin
       srr_slot_t                    slot;
@@ -1933,6 +1936,19 @@ module srr_journal_tb;
       repair_landed_seen = 1'b0;
       skip_ring_checks = 1'b1;
       flip_tag(slot, mask);
+
+      // Drop the VP of the upset cycle as the sequencer does on the busy decode, and expect the
+      // open error that rolls the epoch back. The next variant starts from reset.
+      if (offset == 0) begin
+        #1;
+        if (!decode_busy[0]) begin
+          fail($sformatf("%s: the open tag error does not hold the VP off", name));
+        end
+        validate[0] = 1'b0;
+        expect_error(ERR_TAG_PARITY, 1'b0, word_addr ^ mask[WordAddrWidth-1:0], name);
+        held_off++;
+        continue;
+      end
       expect_error(ERR_TAG_PARITY, 1'b1, expected_addr, name, double_flip, 1'b1);
       if (double_flip) begin
         escalated++;
@@ -1950,8 +1966,10 @@ module srr_journal_tb;
       repaired++;
     end
     expect_errors = 1'b0;
-    $display("journal: %0d tag upsets in the close window repaired, %0d escalated", repaired,
-             escalated);
+    restart();
+    $display("journal: %0d tag upsets in the VP cycle held the VP off, %0d in the close window %s",
+             held_off, repaired + escalated, $sformatf("repaired %0d and escalated %0d", repaired,
+                                                       escalated));
   endtask
 
   initial begin
