@@ -341,7 +341,10 @@ only behind a journal state error. While a free waits, the drain sets BREADY low
 free per ring is pending. Because a repaired entry stays written, and validated or in the
 closing epoch, until its write-back, the entry cannot be freed and reallocated under it.
 Assertions in ``srr_journal_checker.sv`` check this (``a_repair_keeps_allocation``,
-``a_repair_writes_own_allocation``), together with the held frees, lookups and intake. Reads that
+``a_repair_writes_own_allocation``), together with the held frees, lookups and intake. A repair
+whose decode is uncorrectable stays failed until reset and writes nothing, so it releases the
+frees of its ring. Otherwise BREADY would stay low after the escalation, and writes that memory
+had accepted would never complete. Reads that
 forwarding or the drain already had in flight use the flopped fields too, and their decoders
 correct one flipped field bit as a single error in validated data or report two as a double
 error, which escalates as the repair does. Flipped check bits do not reach those decoders.

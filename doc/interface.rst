@@ -993,7 +993,9 @@ touch.
      - The cycle after the core presents the record on its commit port
 
 After escalation the journal is frozen, and both ports answer as in `Requests while a context
-does not run`_.
+does not run`_. The drain still takes the B response of every write that memory has accepted, and
+the journal frees the entries of that write, also after a tag repair whose decode was
+uncorrectable.
 
 Requests while a context does not run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -245,6 +245,7 @@ module srr_journal
   srr_strb_t                                                      repair_write_mask;
   logic                                                           repair_write_device;
   logic              [      NumContexts-1:0]                      repair_busy;
+  logic              [      NumContexts-1:0]                      repair_failed;
   logic                                                           repair_report_valid;
   logic                                                           repair_report_ring;
   srr_error_t                                                     repair_report;
@@ -815,6 +816,7 @@ module srr_journal
       .write_mask_o      (repair_write_mask),
       .write_device_o    (repair_write_device),
       .busy_o            (repair_busy),
+      .failed_o          (repair_failed),
       .report_valid_o    (repair_report_valid),
       .report_ring_o     (repair_report_ring),
       .report_o          (repair_report),
@@ -827,7 +829,10 @@ module srr_journal
   // discards it, and hold the drain's frees of the ring while the repair runs. The hold does not
   // wait for the class of the entry, which depends on the VP of the cycle.
   assign tags_unsettled = repair_busy | tag_check_error;
-  assign journal_drain_free_hold_o = repair_busy;
+
+  // Release the frees once a repair has failed. The failed repair writes nothing and the context
+  // escalates, while the drain must go on taking the B of every write that memory has accepted.
+  assign journal_drain_free_hold_o = repair_busy & ~repair_failed;
 
   // Keep the ring pointers
   assign watermark_threshold = (mode_q == MODE_SPLIT) ? (cfg_i.watermark >> 1) : cfg_i.watermark;

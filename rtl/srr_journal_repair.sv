@@ -22,6 +22,7 @@ module srr_journal_repair
     output srr_strb_t                                               write_mask_o,
     output logic                                                    write_device_o,
     output logic            [ NumContexts-1:0]                      busy_o,
+    output logic            [ NumContexts-1:0]                      failed_o,
     output logic                                                    report_valid_o,
     output logic                                                    report_ring_o,
     output srr_error_t                                              report_o,
@@ -201,7 +202,8 @@ module srr_journal_repair
   assign write_device_o = corrected_info.device;
 
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_busy
-    assign busy_o[ring] = (state_q != REPAIR_IDLE) && (slot_ring == 1'(ring));
+    assign busy_o[ring]   = (state_q != REPAIR_IDLE) && (slot_ring == 1'(ring));
+    assign failed_o[ring] = (state_q == REPAIR_FAILED) && (slot_ring == 1'(ring));
   end
 
   assign report_valid_o = report_valid_q;

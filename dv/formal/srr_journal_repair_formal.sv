@@ -23,6 +23,7 @@ module srr_journal_repair
     output srr_strb_t                                               write_mask_o,
     output logic                                                    write_device_o,
     output logic            [ NumContexts-1:0]                      busy_o,
+    output logic            [ NumContexts-1:0]                      failed_o,
     output logic                                                    report_valid_o,
     output logic                                                    report_ring_o,
     output srr_error_t                                              report_o,
@@ -39,6 +40,7 @@ module srr_journal_repair
   assign write_mask_o = '0;
   assign write_device_o = 1'b0;
   assign busy_o = '0;
+  assign failed_o = '0;
   assign report_valid_o = 1'b0;
   assign report_ring_o = 1'b0;
   assign report_o = '0;

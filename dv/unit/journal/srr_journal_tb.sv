@@ -1543,8 +1543,8 @@ module srr_journal_tb;
     ->inject_address;
     expect_error(ERR_TAG_PARITY, 1'b1, word_addr, "uncorrectable repair decode", 1'b1, 1'b0);
     repeat (4) step();
-    if (!free_hold[0]) begin
-      fail("uncorrectable repair decode: frees of the ring are not held");
+    if (free_hold[0]) begin
+      fail("uncorrectable repair decode: frees of the ring are still held after the escalation");
     end
   endtask
 
@@ -1735,8 +1735,8 @@ module srr_journal_tb;
         flip_tag(slot, mask);
         expect_error(ERR_TAG_PARITY, 1'b1, flopped, name, 1'b1, 1'b1, 1'b0);
         repeat (4) step();
-        if (!free_hold[0]) begin
-          fail($sformatf("%s: frees of the ring are not held", name));
+        if (free_hold[0]) begin
+          fail($sformatf("%s: frees of the ring are still held after the escalation", name));
         end
         skip_ring_checks = 1'b0;
         pairs++;
