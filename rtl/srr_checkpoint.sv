@@ -25,6 +25,27 @@ module srr_checkpoint
 
   typedef logic [CodeWidth-1:0] code_t;
 
+  // Stream reports by outcome. A double error in a log slot is reported as open data and rolls
+  // back, a double error in checkpoint data as validated and uncorrectable.
+  typedef enum logic [1:0] {
+    RANK_NONE,
+    RANK_CORRECTED,
+    RANK_LOG_DOUBLE,
+    RANK_CHECKPOINT_DOUBLE
+  } error_rank_e;
+
+  function automatic error_rank_e error_rank(logic valid, logic validated, logic uncorrectable);
+    if (!valid) begin
+      return RANK_NONE;
+    end else if (uncorrectable) begin
+      return RANK_CHECKPOINT_DOUBLE;
+    end else if (!validated) begin
+      return RANK_LOG_DOUBLE;
+    end else begin
+      return RANK_CORRECTED;
+    end
+  endfunction
+
   logic                                                                      lockstep;
 
   // Per file
@@ -72,6 +93,7 @@ module srr_checkpoint
   srr_addr_t         [StaggerCycles-1:0]                                     stagger_restart_pc_q;
   logic              [     NumCores-1:0]                                     restart_out;
   logic              [  NumContexts-1:0]                                     restore_done;
+  error_rank_e       [     NumCores-1:0]                                     file_error_rank;
   srr_error_t        [  NumContexts-1:0]                                     error_next;
   srr_error_t        [  NumContexts-1:0]                                     error_q;
 
@@ -229,12 +251,20 @@ module srr_checkpoint
   assign restore_done[0] = lockstep ? restart_out[1] : restart_out[0];
   assign restore_done[1] = !lockstep && restart_out[1];
 
-  // Merge the errors of the files of each context, worst first
+  // Merge the errors of the files of each context, worst first. A log-slot error ranks above a
+  // corrected one, as in the streamer, because a double error there must roll back before the
+  // next VP makes the slot checkpoint data.
+  always_comb begin
+    for (int unsigned file = 0; file < NumCores; file++) begin
+      file_error_rank[file] = error_rank(stream_error[file].valid, stream_error[file].validated,
+                                         stream_error[file].uncorrectable);
+    end
+  end
+
   always_comb begin
     error_next = '0;
     if (lockstep) begin
-      if (stream_error[1].valid && (!stream_error[0].valid || (stream_error[1].uncorrectable
-                                    && !stream_error[0].uncorrectable))) begin
+      if (file_error_rank[1] > file_error_rank[0]) begin
         error_next[0] = stream_error[1];
       end else begin
         error_next[0] = stream_error[0];

@@ -17,5 +17,6 @@ bind srr_checkpoint srr_checkpoint_checker u_checkpoint_checker (
     .file_dirty                   (file_dirty),
     .checkpoint_core_beat_o       (checkpoint_core_beat_o),
     .checkpoint_seq_restore_done_o(checkpoint_seq_restore_done_o),
+    .stream_error                 (stream_error),
     .checkpoint_seq_error_o       (checkpoint_seq_error_o)
 );

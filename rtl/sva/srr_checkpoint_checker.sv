@@ -19,6 +19,7 @@ module srr_checkpoint_checker
     input logic              [   NumCores-1:0][CheckpointWords-1:0] file_dirty,
     input srr_restore_beat_t [   NumCores-1:0]                      checkpoint_core_beat_o,
     input logic              [NumContexts-1:0]                      checkpoint_seq_restore_done_o,
+    input srr_error_t        [   NumCores-1:0]                      stream_error,
     input srr_error_t        [NumContexts-1:0]                      checkpoint_seq_error_o
 );
 
@@ -223,6 +224,18 @@ module srr_checkpoint_checker
       |-> checkpoint_seq_error_o[ctx].cause == ERR_CHECKPOINT_ECC
           && (!checkpoint_seq_error_o[ctx].uncorrectable || checkpoint_seq_error_o[ctx].validated));
   end
+
+  // A log-slot double error of either file survives the lockstep merge
+  logic [NumCores-1:0] stream_log_double;
+  for (genvar file = 0; file < NumCores; file++) begin : g_log_double
+    assign stream_log_double[file] = stream_error[file].valid && !stream_error[file].validated;
+  end
+
+  a_log_double_merged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lockstep && |stream_log_double
+    |=> checkpoint_seq_error_o[0].valid
+        && (!checkpoint_seq_error_o[0].validated || checkpoint_seq_error_o[0].uncorrectable));
 
   a_no_error_context_1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

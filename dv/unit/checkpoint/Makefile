@@ -9,7 +9,7 @@ SEED  ?= 1
 VFLAGS = --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
          -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN
 
-.PHONY: test known
+.PHONY: test
 test:
 	@echo "checkpoint: building"
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/checkpoint/tb.f \
@@ -20,13 +20,3 @@ test:
 	  | tee $(BUILD)/run.log
 	grep -q "checkpoint: PASS" $(BUILD)/run.log
 
-# Cases that fail today, kept out of the test target
-known:
-	@echo "checkpoint: building"
-	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/checkpoint/tb.f \
-	  --top-module srr_checkpoint_tb -Mdir $(BUILD) -o srr_checkpoint_tb >/dev/null
-	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_checkpoint_tb.mk >/dev/null
-	@echo "checkpoint: running the known failures with seed $(SEED)"
-	$(BUILD)/srr_checkpoint_tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  +scrub_pair | tee $(BUILD)/known.log
-	grep -q "checkpoint: PASS" $(BUILD)/known.log

@@ -806,12 +806,9 @@ module srr_checkpoint_tb;
     restore_and_wait(0, 1'b1);
     expect_errors("lockstep boot", 0, 0, 0, 0, 0);
 
-    // Known failure, run with +scrub_pair (make known)
-    if ($test$plusargs("scrub_pair")) begin
-      $display("checkpoint: lockstep scrub pair");
-      cfg.mode = MODE_LOCKSTEP;
-      test_scrub_pair();
-    end
+    $display("checkpoint: lockstep scrub pair");
+    cfg.mode = MODE_LOCKSTEP;
+    test_scrub_pair();
 
     $display("checkpoint: %0d cycle checks", checks / 2);
     if (failures == 0) $display("checkpoint: PASS");
