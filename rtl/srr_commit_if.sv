@@ -38,7 +38,6 @@ module srr_commit_if
 
   srr_commit_t [     NumCores-1:0] aligned;
   logic        [     NumCores-1:0] leading_parity;
-  srr_addr_t   [     NumCores-1:0] leading_pc;
   srr_commit_t [     NumCores-1:0] leading;
   logic                            commit_mismatch;
   srr_commit_t                     compare_leader;
@@ -54,7 +53,6 @@ module srr_commit_if
   logic        [  NumContexts-1:0] context_mismatch;
   srr_addr_t   [  NumContexts-1:0] context_store_addr;
   srr_addr_t   [  NumContexts-1:0] context_pc;
-  srr_addr_t   [  NumContexts-1:0] context_parity_pc;
   srr_error_t  [  NumContexts-1:0] error_q;
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
@@ -132,20 +130,13 @@ module srr_commit_if
   end
 
   // Take each parity input one cycle before its record is aligned, so that the registered error
-  // is flagged in the cycle the record reaches the aligned stream and no VP can include it
+  // is flagged in the cycle the record reaches the aligned stream and no VP can include it. The
+  // commit squash does not mask it, because a parity input held high during a rollback must keep
+  // counting toward the retry limit.
   always_comb begin
-    if (lockstep) begin
-      leading_parity[Leader] = leader_parity_q[StaggerCycles-1];
-      leading_pc[Leader] = stagger_record_q[StaggerCycles-2].pc;
-    end else begin
-      leading_parity[Leader] = core_parity_error_i[Leader];
-      leading_pc[Leader] = core_commit_i[Leader].pc;
-    end
+    leading_parity[Leader]   = lockstep ? leader_parity_q[StaggerCycles-1]
+                                        : core_parity_error_i[Leader];
     leading_parity[Follower] = core_parity_error_i[Follower];
-    leading_pc[Follower] = core_commit_i[Follower].pc;
-    for (int core = 0; core < NumCores; core++) begin
-      leading_parity[core] = leading_parity[core] && !core_squash[core];
-    end
   end
 
   assign commit_aligned_o = aligned;
@@ -201,7 +192,6 @@ module srr_commit_if
     if (lockstep) begin
       context_mismatch[0] = commit_mismatch;
       context_parity[0] = |leading_parity;
-      context_parity_pc[0] = leading_parity[Leader] ? leading_pc[Leader] : leading_pc[Follower];
       context_store_check[0] = |(pending_check_error | pending_overflow);
       context_store_addr[0]  = pending_check_error[Leader] ? aligned[Leader].store_addr :
           aligned[Follower].store_addr;
@@ -210,7 +200,6 @@ module srr_commit_if
       for (int context_index = 1; context_index < NumContexts; context_index++) begin
         context_mismatch[context_index]           = 1'b0;
         context_parity[context_index]             = 1'b0;
-        context_parity_pc[context_index]          = '0;
         context_store_check[context_index]        = 1'b0;
         context_store_addr[context_index]         = '0;
         context_pc[context_index]                 = '0;
@@ -220,7 +209,6 @@ module srr_commit_if
       for (int core = 0; core < NumCores; core++) begin
         context_mismatch[core]           = 1'b0;
         context_parity[core]             = leading_parity[core];
-        context_parity_pc[core]          = leading_pc[core];
         context_store_check[core]        = pending_check_error[core] || pending_overflow[core];
         context_store_addr[core]         = aligned[core].store_addr;
         context_pc[core]                 = aligned[core].pc;
@@ -245,7 +233,7 @@ module srr_commit_if
           error_q[context_index].addr  <= context_pc[context_index];
         end else if (context_parity[context_index]) begin
           error_q[context_index].cause <= ERR_PARITY;
-          error_q[context_index].addr  <= context_parity_pc[context_index];
+          error_q[context_index].addr  <= '0;
         end else if (context_store_check[context_index]) begin
           error_q[context_index].cause <= ERR_STORE_CHECK;
           error_q[context_index].addr  <= context_store_addr[context_index];
