@@ -529,15 +529,17 @@ Findings
        uncorrectable error in validated data, which escalates. The interface specification says
        that a double error in a dirty log slot always rolls back.
      - Low
-     - Not fixed yet. The merge of the two files in lockstep should rank the reports as the
-       streamer ranks its two ports: an uncorrectable error first, then an error in a log slot,
-       then a corrected one. The corrected error of the other file is then not counted in that
-       cycle, but its correction is still written back. Two upsets must be decoded in the same
-       cycle, and the outcome is an escalation, not wrong data.
-     - ``make -C dv/unit/checkpoint known`` (case ``test_scrub_pair``, plusarg ``+scrub_pair``)
-       fails: the VP is held in S+1, the only report in S+2 is the corrected one at address
-       0x11, the VP is taken in S+3, and address 0x71 is later reported validated and
-       uncorrectable. ``make unit-checkpoint`` does not run the case and passes.
+     - Fixed. In lockstep ``srr_checkpoint.sv`` now ranks the two files' reports as the streamer
+       ranks its two ports: a double error in checkpoint data first, then a double error in a log
+       slot, then a corrected error. The corrected error of the other file is then not counted in
+       that cycle, but its correction is still written back. Assertion ``a_log_double_merged`` in
+       ``srr_checkpoint_checker.sv`` checks that a log-slot double error of either file is
+       reported.
+     - ``make unit-checkpoint`` now runs the case ``test_scrub_pair`` and passes: the VP is held
+       in S+1, and the report in S+2 is the double error at address 0x71 in open data, which
+       holds the VP of S+2. The testbench has no sequencer to roll back, so it takes the VP in
+       S+3, after which the slot is checkpoint data and is reported validated and uncorrectable
+       as expected. Before the fix the only report in S+2 was the corrected one at 0x11.
    * - R27
      - Reviewed changes, the VP held off by an open tag that fails its check, and the classing of
        errors in a closing epoch as validated, taken together. The first adds the tag array's
@@ -767,9 +769,10 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        golden memory) or escalate (cause 6 validated, no AW after the flag). In split mode the
        upset 1 cycle after the VP hits an entry that the block has not yet validated.
 
-The review of the later changes (rows from R26 on) made these runs of its own. On the design as
-it stands, ``make unit-drain``, ``make unit-journal`` and ``make unit-checkpoint`` pass, and
-``make -C dv/unit/checkpoint known`` fails on R26. The top-level runs ``containment_ecc``,
+The review of the later changes (rows from R26 on) made these runs of its own. Before the fix of
+R26, ``make unit-drain``, ``make unit-journal`` and ``make unit-checkpoint`` passed, and the
+separate run of the case ``test_scrub_pair`` failed on R26. That case is now part of
+``make unit-checkpoint``, which passes with the fix. The top-level runs ``containment_ecc``,
 ``device_second_store``, ``system_abort_escalate``, ``close_window_error``,
 ``full_journal_error`` and ``lockstep_load_address`` pass. ``close_window_error``,
 ``tag_repair_top`` and ``campaign_ci`` pass on the close-window change and on the open-tag change,

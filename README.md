@@ -181,8 +181,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Later design changes | reviewed | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) had one too, from row R26 on. It found one fault with a failing unit case (R26, below) and lists the cases worked through the other changes. The same review found that the VP hold on an open tag check error and the classing of errors in a closing epoch as validated form a combinational loop once both are merged (R27), which `make elab` reports |
-| `make -C dv/unit/checkpoint known` (`test_scrub_pair`) | failing test | In lockstep, a double error in a dirty log slot of file 1 decoded in the same cycle as a single error of file 0 is dropped by the merge of the two files' reports, so the VP is taken two cycles later and the error later escalates instead of rolling back (row R26). Run outside `make unit-checkpoint` |
+| Later design changes | reviewed | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) had one too, from row R26 on. It found one fault with a failing unit case (R26), since fixed, and lists the cases worked through the other changes. The same review found that the VP hold on an open tag check error and the classing of errors in a closing epoch as validated form a combinational loop once both are merged (R27), which `make elab` reports |
 | Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode (`t_fill`) such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
 | `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates on the 16th error, 15 cycles after the first flag, where the Retry limit section of the specification allows at most RETRY_LIMIT + 1 errors (in lockstep and split mode). In all four variants ERR_ADDR holds a program address (0x800000F4, for example) for the logged parity or retry-limit error, where the Error log section gives 0 for an error with no address. No write issues after the escalation flag and the rest of the log is as specified |
