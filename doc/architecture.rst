@@ -480,7 +480,11 @@ of a dirty log slot that no commit overwrites in that cycle, and in the decode c
 ``scrub_log_busy_o`` when the mark is set and the word decodes as a double error.
 ``srr_checkpoint`` ORs the signals of the context's files into ``checkpoint_seq_scrub_busy_o``,
 and the sequencer treats it like a busy open decode. In the next cycle the report itself blocks
-the VP, so the VP waits one cycle, and only when such an error is found. The verdict is part of
+the VP, so the VP waits one cycle, and only when such an error is found. In lockstep the
+reports of the two files are merged into one, ranked as the stream ranks its two words: a double
+error in checkpoint data first, then a double error in a log slot, then a corrected error. The
+corrected error of the other file is then not reported in that cycle, but its correction is still
+written back. The verdict is part of
 the signal because in lockstep both files of the context are scrubbed at positions that drift
 apart with every restore, and an unqualified mark of the two files could then hold off every VP
 while most words are dirty. The price is that the scrub decoder now sits in front of the VP
