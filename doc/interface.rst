@@ -819,7 +819,9 @@ The error flag of an error is the cycle in which the block detects it. A parity 
 high in cycle t is flagged together with the commit record that the core presents in cycle t,
 that is, in the cycle in which that record reaches the aligned stream (t+1, or t+3 for core 0 in
 lockstep). No VP of the context can be taken in that cycle, so the record of cycle t always
-belongs to the epoch that the error discards.
+belongs to the epoch that the error discards. A parity input is flagged in this way during a
+rollback as well, although the commit records are then ignored, so a parity input held high
+gives one error in every cycle.
 
 Tag errors
 ~~~~~~~~~~
@@ -862,8 +864,9 @@ Retry limit
 ~~~~~~~~~~~
 
 Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
-starts the restore again counts as a rollback too. An error that would roll back or restart the
-restore when the count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
+starts the restore again counts as a rollback too, and so does an error flagged while the context
+aborts, which needs no new abort. An error that would roll back or restart the restore when the
+count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
 With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
 most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
 
