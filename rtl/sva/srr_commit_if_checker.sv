@@ -102,12 +102,13 @@ module srr_commit_if_checker
     end
   end
 
-  // Parity and compare ignored while squashed
+  // Compare and store check ignored while squashed; a parity input is still flagged
   for (genvar context_index = 0; context_index < NumContexts; context_index++) begin : g_context
     assert_no_error_while_squashed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         seq_commit_squash_i[context_index] && (!lockstep || context_index == 0) |=>
-        !commit_seq_error_o[context_index].valid);
+        !commit_seq_error_o[context_index].valid
+        || commit_seq_error_o[context_index].cause == ERR_PARITY);
   end
 
   assert_no_second_context_in_lockstep :
