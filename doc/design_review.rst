@@ -447,15 +447,20 @@ Findings
        keeps running during a rollback. In lockstep the same input leaves the block restoring
        with no escalation.
      - Medium
-     - No design change. The sequencer already counts every restart of the restore toward
-       RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
-       drain of the other ring stops for at most 16 cycles. The Retry limit section of the
-       interface specification now says so.
+     - The sequencer counts every restart of the restore toward RETRY_LIMIT (at most 15). It did
+       not count reports flagged while the context aborted, and the commit squash masked the
+       parity inputs, so a stuck input escalated only on the 16th cycle with RETRY_LIMIT 3. Now an
+       error flagged during the abort counts as a rollback and the parity inputs are flagged
+       during the whole rollback, so a persistent error escalates on its report
+       RETRY_LIMIT + 1 and the drain of the other ring stops for at most 16 cycles. The Retry
+       limit and Errors sections of the interface specification say so.
      - ``parity_stuck`` holds a parity input high in lockstep and split mode with writes in
-       flight. Every variant escalates with no write after the flag and no restart. With
-       RETRY_LIMIT 3 the escalation comes on the 16th error, 15 cycles after the first flag, where
-       the Retry limit section allows at most RETRY_LIMIT + 1 errors, so the run is a known
-       failure. ERR_ADDR also holds a program address for the parity error instead of 0.
+       flight and passes. Every variant escalates with no write after the flag and no restart,
+       3 cycles after the first flag with RETRY_LIMIT 3 (the 4th error) and at the first flag
+       with RETRY_LIMIT 0, and ERR_ADDR reads 0. Before the fix the escalation came 15 cycles
+       after the first flag with RETRY_LIMIT 3, and ERR_ADDR held a program address.
+       ``make unit-sequencer`` (``abort_retry``) holds an error for three cycles with
+       RETRY_LIMIT 2 and sees the escalation on the third.
    * - R23
      - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
        entry passed the parity bit, so a load missed the entry and returned older memory data.
@@ -732,8 +737,12 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        memory 7 to 9 cycles after the B of the store right before it, and STATUS.DRAINED first
        reads 1 8 to 10 cycles after the B of a store that was taken 1 or 3 cycles before the
        DRAIN write.
-   * - ``landing_rollback``, ``parity_stuck``
-     - Known failures, see the README. The split variants of ``landing_rollback`` pass.
+   * - ``landing_rollback``
+     - Known failure, see the README. The split variants pass.
+   * - ``parity_stuck``
+     - Pass since the retry count includes errors flagged during the abort (R22). The escalation
+       flag comes 3 cycles after the first error flag with RETRY_LIMIT 3 in lockstep (cycles 398
+       and 401) and in split mode (6225 and 6228), and at the first flag with RETRY_LIMIT 0.
    * - ``split_rollback_drain``
      - Pass. The check of a drained write now applies only when the reference model holds
        validated entries of the other ring at the flag, and counts AW handshakes in that ring's

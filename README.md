@@ -184,7 +184,6 @@ as KNOWN without failing.
 | Later design changes | reviewed | The epoch close after the VP, the drain stop in the error-flag cycle and the tag code had an independent design review (rows R15 to R25 of `doc/design_review.rst`). The fixes made since (the memory port's AW hold and W allowance, the stop on a trap-window escalation, the discard held over a waiting close, the scrub verdict in the VP conditions, the newest-entry check of forwarding, the withheld mirrored responses) had one too, from row R26 on. It found one fault with a failing unit case (R26), since fixed, and lists the cases worked through the other changes. The same review found that the VP hold on an open tag check error and the classing of errors in a closing epoch as validated form a combinational loop once both are merged (R27), which `make elab` reports |
 | Tag checkers in the self-test | not covered | The 128 per-entry checkers of the tag code only detect and take their inputs from the tag flops. The self-test has no path into them, so a stuck error output of one entry is not seen at startup, and `make selftest-coverage` does not count them (row R25 of the design review). A path would need a multiplexer in front of every entry's checker |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode (`t_fill`) such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
-| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates on the 16th error, 15 cycles after the first flag, where the Retry limit section of the specification allows at most RETRY_LIMIT + 1 errors (in lockstep and split mode). In all four variants ERR_ADDR holds a program address (0x800000F4, for example) for the logged parity or retry-limit error, where the Error log section gives 0 for an error with no address. No write issues after the escalation flag and the rest of the log is as specified |
 | `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
 | Errors found in the close window | weakness found by reasoning | For the 1 or 2 cycles in which a closing epoch's stores are still landing, its entries still read as open, so an ECC or tag error found in them starts a rollback that discards nothing. No closing data is lost, and the error is corrected, repaired or escalated once the entry is validated (architecture, Validation points), but with RETRY_LIMIT 0 a correctable error there escalates with cause 11. Classing these errors as validated needs a change to the journal's tag check and the load decoders. `close_window_error` places single and double ECC upsets in an entry of the closing epoch 1 and 2 cycles after the VP and sees them corrected and escalated as validated data. A tag upset that `tag_repair_top` placed in an entry that the reference model held validated, while the block had not yet validated it, rolled back with cause 7 logged as open data and the flipped address. The test now upsets only entries that the block holds validated |
 | Open-entry double tag flips that escalate | failing campaign check | In `make campaign`, 17 of the 1,152 double flips of an open entry's tag escalated with cause 7 instead of rolling back as the specification states, and 12 shards fail on that check. No data reached memory wrongly (0 missed), but the cause has not been analysed. A further 27 such flips escalated for an allowed reason |
