@@ -498,7 +498,11 @@ of a dirty log slot that no commit overwrites in that cycle, and in the decode c
 ``scrub_log_busy_o`` when the mark is set and the word decodes as a double error.
 ``srr_checkpoint`` ORs the signals of the context's files into ``checkpoint_seq_scrub_busy_o``,
 and the sequencer treats it like a busy open decode. In the next cycle the report itself blocks
-the VP, so the VP waits one cycle, and only when such an error is found. The verdict is part of
+the VP, so the VP waits one cycle, and only when such an error is found. In lockstep the
+reports of the two files are merged into one, ranked as the stream ranks its two words: a double
+error in checkpoint data first, then a double error in a log slot, then a corrected error. The
+corrected error of the other file is then not reported in that cycle, but its correction is still
+written back. The verdict is part of
 the signal because in lockstep both files of the context are scrubbed at positions that drift
 apart with every restore, and an unqualified mark of the two files could then hold off every VP
 while most words are dirty. The price is that the scrub decoder now sits in front of the VP
@@ -624,7 +628,11 @@ already registered is then withheld by the new restore pulse, so a report in the
 beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
 after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
 context is still restoring, that abort restarts the restore and is not counted as a new
-rollback. No core therefore restarts with abort or halt high. The drain keeps running through
+rollback. No core therefore restarts with abort or halt high. A report that would roll back and
+reaches the sequencer while the context aborts adds one to the retry count and changes nothing
+else, since the abort already discards the epoch. Its log entry is the held report of the
+rollback. The parity inputs are not masked by the commit squash, so a parity pin held high
+reaches the retry limit within RETRY_LIMIT cycles of its first report. The drain keeps running through
 the whole sequence, apart from the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count

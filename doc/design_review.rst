@@ -459,15 +459,20 @@ Findings
        keeps running during a rollback. In lockstep the same input leaves the block restoring
        with no escalation.
      - Medium
-     - No design change. The sequencer already counts every restart of the restore toward
-       RETRY_LIMIT (at most 15), so a persistent error escalates after at most 16 reports and the
-       drain of the other ring stops for at most 16 cycles. The Retry limit section of the
-       interface specification now says so.
+     - The sequencer counts every restart of the restore toward RETRY_LIMIT (at most 15). It did
+       not count reports flagged while the context aborted, and the commit squash masked the
+       parity inputs, so a stuck input escalated only on the 16th cycle with RETRY_LIMIT 3. Now an
+       error flagged during the abort counts as a rollback and the parity inputs are flagged
+       during the whole rollback, so a persistent error escalates on its report
+       RETRY_LIMIT + 1 and the drain of the other ring stops for at most 16 cycles. The Retry
+       limit and Errors sections of the interface specification say so.
      - ``parity_stuck`` holds a parity input high in lockstep and split mode with writes in
-       flight. Every variant escalates with no write after the flag and no restart. With
-       RETRY_LIMIT 3 the escalation comes on the 16th error, 15 cycles after the first flag, where
-       the Retry limit section allows at most RETRY_LIMIT + 1 errors, so the run is a known
-       failure. ERR_ADDR also holds a program address for the parity error instead of 0.
+       flight and passes. Every variant escalates with no write after the flag and no restart,
+       3 cycles after the first flag with RETRY_LIMIT 3 (the 4th error) and at the first flag
+       with RETRY_LIMIT 0, and ERR_ADDR reads 0. Before the fix the escalation came 15 cycles
+       after the first flag with RETRY_LIMIT 3, and ERR_ADDR held a program address.
+       ``make unit-sequencer`` (``abort_retry``) holds an error for three cycles with
+       RETRY_LIMIT 2 and sees the escalation on the third.
    * - R23
      - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
        entry passed the parity bit, so a load missed the entry and returned older memory data.
@@ -549,15 +554,17 @@ Findings
        uncorrectable error in validated data, which escalates. The interface specification says
        that a double error in a dirty log slot always rolls back.
      - Low
-     - Not fixed yet. The merge of the two files in lockstep should rank the reports as the
-       streamer ranks its two ports: an uncorrectable error first, then an error in a log slot,
-       then a corrected one. The corrected error of the other file is then not counted in that
-       cycle, but its correction is still written back. Two upsets must be decoded in the same
-       cycle, and the outcome is an escalation, not wrong data.
-     - ``make -C dv/unit/checkpoint known`` (case ``test_scrub_pair``, plusarg ``+scrub_pair``)
-       fails: the VP is held in S+1, the only report in S+2 is the corrected one at address
-       0x11, the VP is taken in S+3, and address 0x71 is later reported validated and
-       uncorrectable. ``make unit-checkpoint`` does not run the case and passes.
+     - Fixed. In lockstep ``srr_checkpoint.sv`` now ranks the two files' reports as the streamer
+       ranks its two ports: a double error in checkpoint data first, then a double error in a log
+       slot, then a corrected error. The corrected error of the other file is then not counted in
+       that cycle, but its correction is still written back. Assertion ``a_log_double_merged`` in
+       ``srr_checkpoint_checker.sv`` checks that a log-slot double error of either file is
+       reported.
+     - ``make unit-checkpoint`` now runs the case ``test_scrub_pair`` and passes: the VP is held
+       in S+1, and the report in S+2 is the double error at address 0x71 in open data, which
+       holds the VP of S+2. The testbench has no sequencer to roll back, so it takes the VP in
+       S+3, after which the slot is checkpoint data and is reported validated and uncorrectable
+       as expected. Before the fix the only report in S+2 was the corrected one at 0x11.
    * - R27
      - Reviewed changes, the VP held off by an open tag that fails its check, and the classing of
        errors in a closing epoch as validated, taken together. The first adds the tag array's
@@ -758,8 +765,12 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        memory 7 to 9 cycles after the B of the store right before it, and STATUS.DRAINED first
        reads 1 8 to 10 cycles after the B of a store that was taken 1 or 3 cycles before the
        DRAIN write.
-   * - ``landing_rollback``, ``parity_stuck``
-     - Known failures, see the README. The split variants of ``landing_rollback`` pass.
+   * - ``landing_rollback``
+     - Known failure, see the README. The split variants pass.
+   * - ``parity_stuck``
+     - Pass since the retry count includes errors flagged during the abort (R22). The escalation
+       flag comes 3 cycles after the first error flag with RETRY_LIMIT 3 in lockstep (cycles 398
+       and 401) and in split mode (6225 and 6228), and at the first flag with RETRY_LIMIT 0.
    * - ``split_rollback_drain``
      - Pass. The check of a drained write now applies only when the reference model holds
        validated entries of the other ring at the flag, and counts AW handshakes in that ring's
@@ -795,9 +806,10 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
        golden memory) or escalate (cause 6 validated, no AW after the flag). In split mode the
        upset 1 cycle after the VP hits an entry that the block has not yet validated.
 
-The review of the later changes (rows from R26 on) made these runs of its own. On the design as
-it stands, ``make unit-drain``, ``make unit-journal`` and ``make unit-checkpoint`` pass, and
-``make -C dv/unit/checkpoint known`` fails on R26. The top-level runs ``containment_ecc``,
+The review of the later changes (rows from R26 on) made these runs of its own. Before the fix of
+R26, ``make unit-drain``, ``make unit-journal`` and ``make unit-checkpoint`` passed, and the
+separate run of the case ``test_scrub_pair`` failed on R26. That case is now part of
+``make unit-checkpoint``, which passes with the fix. The top-level runs ``containment_ecc``,
 ``device_second_store``, ``system_abort_escalate``, ``close_window_error``,
 ``full_journal_error`` and ``lockstep_load_address`` pass. ``close_window_error``,
 ``tag_repair_top`` and ``campaign_ci`` pass on the close-window change and on the open-tag change,

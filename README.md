@@ -310,7 +310,6 @@ as KNOWN without failing.
 | Tag self-test at the top level and in synthesis | not run | The top-level test of the tag self-test registers is written separately from the specification and is not part of this landing. `make synth` has not been run since the tag self-test was added, so its cells and the timing of the landing multiplexer and the check-bit XOR ahead of the tag flops are not measured |
 | Closing-epoch stores through a rollback, persistent errors | not covered at the top level | The journal keeps the stores of a closing epoch through a discard that meets the close (rows R16 and the `device_second_store` run), and a persistent error escalates once the retry limit is reached (row R22); neither has a top-level test that places the error one cycle after the VP or holds a parity input high |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode (`t_fill`) such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
-| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates on the 16th error, 15 cycles after the first flag, where the Retry limit section of the specification allows at most RETRY_LIMIT + 1 errors (in lockstep and split mode). In all four variants ERR_ADDR holds a program address (0x800000F4, for example) for the logged parity or retry-limit error, where the Error log section gives 0 for an error with no address. No write issues after the escalation flag and the rest of the log is as specified |
 | `a_coalesce_into_open` under a tag upset | checker narrowed, cause not confirmed | A campaign run stopped once on this journal assertion after a repaired double tag flip. The likely cause, found by reasoning and not reproduced, is an address flip of an open entry between a coalescing store's decision and its landing, which the specification allows (the store lands in the entry it chose and the epoch rolls back). The assertion now compares the word only while the entry's tag code holds |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
 | Open-entry double tag flips that escalate | failing campaign check | In `make campaign`, 17 of the 1,152 double flips of an open entry's tag escalated with cause 7 instead of rolling back as the specification states, and 12 shards fail on that check. No data reached memory wrongly (0 missed), but the cause has not been analysed. A further 27 such flips escalated for an allowed reason |
