@@ -55,6 +55,7 @@ bind srr_journal srr_journal_checker #(
     .core_ring                        (core_ring),
     .tags_unsettled                   (tags_unsettled),
     .repair_busy                      (repair_busy),
+    .repair_failed                    (repair_failed),
     .repair_slot                      (repair_read_slot),
     .repair_write_valid               (repair_write_valid),
     .repair_write_slot                (repair_write_slot),

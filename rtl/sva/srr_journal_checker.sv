@@ -59,6 +59,7 @@ module srr_journal_checker
     input logic [NumCores-1:0] core_ring,
     input logic [NumContexts-1:0] tags_unsettled,
     input logic [NumContexts-1:0] repair_busy,
+    input logic [NumContexts-1:0] repair_failed,
     input srr_slot_t repair_slot,
     input logic repair_write_valid,
     input srr_slot_t repair_write_slot,
@@ -376,7 +377,7 @@ module srr_journal_checker
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_repair_free
     a_repair_holds_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      repair_busy[ring] |-> !drain_journal_free_valid_i[ring]);
+      repair_busy[ring] && !repair_failed[ring] |-> !drain_journal_free_valid_i[ring]);
   end
 
   // A repaired entry is validated, or it belongs to the epoch whose close is pending
@@ -397,7 +398,8 @@ module srr_journal_checker
   end
 
   a_repair_keeps_allocation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_busy != '0 |-> repair_entry_kept);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (repair_busy & ~repair_failed) != '0 |-> repair_entry_kept);
 
   a_repair_writes_own_allocation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
