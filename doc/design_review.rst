@@ -540,9 +540,9 @@ Findings
      - ``make unit-tagselftest`` at depths 128 and 32: a clean run in both modes, one entry's
        check output forced to 0 (reported as that entry), forced to 1 (every entry fails), its
        syndrome tree forced to 0 and the open-error reduction forced to 0, with the run length
-       and the listed tags checked. ``make selftest-coverage``: 98.37% of the faults of the tag
-       checker, counted for 128 entries, 65.33% of the tag error reduction and 95.69% of its
-       word-address cones, 96.80% over all checkers.
+       and the listed tags checked. ``make selftest-coverage``: 98.89% of the faults of the tag
+       checker, counted for 128 entries, 72.52% of the tag error reduction and 95.69% of its
+       word-address cones, 97.28% over all checkers.
    * - R26
      - Reviewed change, scrub verdict in the VP conditions (R19). Lockstep, with every checkpoint
        word dirty. In cycle S the scrubber of file 1 reads the log slot of word 17, which holds a
@@ -693,9 +693,9 @@ The results in the table come from these runs.
      - Pass at depths 128 and 32, 8 runs each, 6,276 busy cycles at 128 entries and 1,572 at 32
        from the start pulse.
    * - ``make selftest-coverage``
-     - 187,335 of 193,522 stuck-at faults detected (96.80%): journal decoders 97.72%, checkpoint
-       decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, tag checker 98.37%
-       (counted for 128 entries), tag error reduction 65.33%, word-address cones of the
+     - 185,294 of 190,466 stuck-at faults detected (97.28%): journal decoders 97.72%, checkpoint
+       decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, tag checker 98.89%
+       (counted for 128 entries), tag error reduction 72.52%, word-address cones of the
        reduction 95.69%. The last run took 8 minutes 50 seconds on a shared machine.
    * - ``make top-test``
      - All 48 runs pass, with no known failure listed. The worst recovery over these runs is 24

@@ -26,7 +26,8 @@ point.
   64-entry ring).
 - Store journal with a two-stage address match, an in-flight store table, coalescing with
   read-merge, flash validate and discard, a (42,35) Hsiao check code on every tag with repair of
-  validated tags, and a pointer cross-check.
+  validated tags, and a pointer cross-check. An ECC or tag error in an entry of an epoch that is
+  closing (its VP taken, its last stores still landing) is handled as an error in validated data.
 - Load forwarding with per-byte priority over in-flight stores, the open epoch, the newest
   validated entry and memory.
 - Drain engine with INCR bursts of up to four words, eight writes outstanding, correction on
@@ -227,7 +228,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 18,750 counted upsets (15 of the 16 shards ran to the end; shard 14 stopped on an assertion after 1,226): 7,166 corrected, 5,289 rolled back, 6,295 escalated, 0 masked, 0 missed, and 6,183 more upsets dead and not counted. 13 shards fail their own checks (see the known issues) | no, 18,750 of 20,000 counted | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | 28 min 49 s wall, 104 min CPU, on 8 cores shared with a `.ci/run` | | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 96.80%, 187,335 of 193,522 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.37%, tag error reduction 65.33%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.28%, 185,294 of 190,466 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.89%, tag error reduction 72.52%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 98.2% of lines (2,608 of 2,655), 97.1% of branches (1,869 of 1,924); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
