@@ -68,6 +68,7 @@ module srr_tag_selftest_tb;
       .journal_forward_lookup_valid_o   (lookup_valid),
       .journal_forward_lookup_o         (lookup),
       .journal_forward_lookup_match_o   (lookup_match),
+      .journal_forward_closing_o        (),
       .forward_journal_lookup_ready_i   (1'b1),
       .forward_journal_read_valid_i     ('0),
       .forward_journal_read_slot_i      (read_slot),
