@@ -629,10 +629,9 @@ beat is covered as well. A later report, in lockstep one in core 0's restart cyc
 after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
 context is still restoring, that abort restarts the restore and is not counted as a new
 rollback. No core therefore restarts with abort or halt high. A report that would roll back and
-reaches the sequencer while the context aborts adds one to the retry count and changes nothing
-else, since the abort already discards the epoch. Its log entry is the held report of the
-rollback. The parity inputs are not masked by the commit squash, so a parity pin held high
-reaches the retry limit within RETRY_LIMIT cycles of its first report. The drain keeps running through
+reaches the sequencer while the context aborts changes nothing, since the abort already discards
+the epoch. The parity inputs are not masked by the commit squash, so a parity pin held high
+restarts the restore and counts toward the retry limit once the abort has ended. The drain keeps running through
 the whole sequence, apart from the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count

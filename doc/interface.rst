@@ -914,9 +914,11 @@ Retry limit
 ~~~~~~~~~~~
 
 Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
-starts the restore again counts as a rollback too, and so does an error flagged while the context
-aborts, which needs no new abort. An error that would roll back or restart the restore when the
-count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
+starts the restore again counts as a rollback too. An error flagged while the context aborts is
+not counted, because the abort already discards its epoch and a single upset can be reported in
+several cycles (a tag error of an open entry is reported until the discard). An error that would
+roll back or restart the restore when the count already equals RETRY_LIMIT escalates instead and
+is logged with cause 11.
 With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
 most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
 

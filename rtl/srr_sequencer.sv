@@ -387,10 +387,7 @@ module srr_sequencer
   assign seq_apb_drained_o = drained_q;
 
   // Hold a rollback's report until its abort ends, since a trap or SYSTEM record retired before
-  // the cores halt turns the rollback into an escalation that must be logged as such. A further
-  // rollback error during the abort is counted by the context and logged only through the held
-  // report. When it passes the retry limit, the held report is the first error, so it is logged
-  // with its own cause.
+  // the cores halt turns the rollback into an escalation that must be logged as such
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
       current_report[ctx] = error_selected[ctx];
@@ -402,17 +399,12 @@ module srr_sequencer
       if (rollback_start[ctx]) begin
         current_class[ctx] = ClassNone;
       end
-      if (aborting[ctx] && error_selected_class[ctx] == ClassRollback) begin
-        current_class[ctx] = ClassNone;
-      end
 
       release_report[ctx] = deferred_q[ctx].valid ? deferred_q[ctx] : error_selected[ctx];
       release_class[ctx]  = (deferred_q[ctx].valid && abort_end[ctx]) ? ClassRollback : ClassNone;
       if (escalate_request[ctx] && aborting[ctx]) begin
         release_report[ctx].valid = 1'b1;
-        if (escalate_cause[ctx] == ERR_SYSTEM_WINDOW || !deferred_q[ctx].valid) begin
-          release_report[ctx].cause = escalate_cause[ctx];
-        end
+        release_report[ctx].cause = escalate_cause[ctx];
         release_class[ctx] = ClassEscalate;
       end
     end

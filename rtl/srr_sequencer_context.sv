@@ -119,7 +119,6 @@ module srr_sequencer_context
   logic                            retry_hit;
   logic                            restart_restore;
   logic                            start_abort;
-  logic                            abort_retry;
   logic                            restore_d;
   logic                            boot_d;
   logic                            journal_discard_d;
@@ -166,11 +165,8 @@ module srr_sequencer_context
   // after the error and records still in the stagger line belong to the open epoch as well
   assign system_window = system_epoch_q || system_aligned_i || system_pending_i;
 
-  // Classify a rollback error by state, retry count and the trap window. An error flagged while
-  // the context aborts counts as a rollback of the same epoch, so that a persistent error cannot
-  // outlast the retry limit by the length of the abort.
-  assign rollback_error = rollback_error_i
-                          && (live || state_q == S_RESTORING || state_q == S_ABORTING);
+  // Classify a rollback error by state, retry count and the trap window
+  assign rollback_error = rollback_error_i && (live || state_q == S_RESTORING);
   assign window_hit = (live || state_q == S_RESTORING) && system_window;
   assign window_late = state_q == S_ABORTING && system_window;
   assign retry_hit = retry_count_q >= cfg_retry_limit_i;
@@ -182,12 +178,8 @@ module srr_sequencer_context
   assign restarted = restarted_q || restart_i;
   assign restart_restore = state_q == S_RESTORING && rollback_error && !escalate_request_o
                            && !restarted && cores_halted_i;
-  assign start_abort = rollback_error && !escalate_request_o && !restart_restore
-                       && state_q != S_ABORTING;
+  assign start_abort = rollback_error && !escalate_request_o && !restart_restore;
   assign rollback_start_o = start_abort && !escalate_i;
-
-  // Count an error of the running abort without starting it again
-  assign abort_retry = state_q == S_ABORTING && rollback_error && !escalate_request_o;
 
   // Next state
   always_comb begin
@@ -387,8 +379,7 @@ module srr_sequencer_context
     end else begin
       if (vp_o || command_i.start || command_i.resume) begin
         retry_count_q <= '0;
-      end else if ((start_abort || restart_restore || abort_retry) && !escalate_i
-                   && retry_count_q != '1) begin
+      end else if ((start_abort || restart_restore) && !escalate_i && retry_count_q != '1) begin
         retry_count_q <= retry_count_q + 1'b1;
       end
       restore_age_q <= restore_age_d;

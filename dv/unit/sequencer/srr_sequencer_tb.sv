@@ -876,42 +876,6 @@ module srr_sequencer_tb;
     expect_write(RegCommand, CommandForce, 1'b1, "no commands after escalation");
   endtask
 
-  // Errors flagged while the context aborts count toward the retry limit
-  task automatic test_abort_retry();
-    logic [31:0] data;
-    $display("test: errors during the abort");
-    reset_block();
-    expect_write(RegRetryLimit, 32'd2, 1'b0, "retry limit 2");
-    start_cores(1'b0);
-
-    // Hold the error for three cycles: a rollback, a retry inside the abort, then the limit
-    @(negedge clk);
-    commit_error[0] = '{
-        valid: 1'b1,
-        cause: ERR_PARITY,
-        validated: 1'b0,
-        uncorrectable: 1'b0,
-        addr: 32'h0,
-        syndrome: 8'h0
-    };
-    last_error_cycle[0] = cycle;
-    @(negedge clk);
-    check(core_abort == 2'b11 && !escalated, "first error aborts");
-    @(negedge clk);
-    check(!escalated, "second error, inside the abort, is counted only");
-    @(negedge clk);
-    commit_error[0] = '0;
-    check(ctx_state[0] == CTX_ABORTING || escalated, "third error still inside the abort");
-    wait_cycles(1);
-    check(escalated && reset_request, "third error of the epoch escalates");
-    check(ctx_state[0] == CTX_ESCALATED, "context escalated without a restore");
-    read_register(RegRbParity, data);
-    check(data == 1, $sformatf("one parity rollback counted, read %0d", data));
-    read_register(RegErrInfo, data);
-    check(data[31] && data[3:0] == ERR_PARITY && !data[4], $sformatf(
-          "log keeps the first error, ERR_INFO %08x", data));
-  endtask
-
   // An error after a SYSTEM commit, before its VP, escalates
   task automatic test_system_window();
     logic [31:0] data;
@@ -1289,7 +1253,6 @@ module srr_sequencer_tb;
       test_restore_between_restarts();
     end
     if (test_name == "all" || test_name == "retry_limit") test_retry_limit();
-    if (test_name == "all" || test_name == "abort_retry") test_abort_retry();
     if (test_name == "all" || test_name == "system_window") test_system_window();
     if (test_name == "all" || test_name == "system_vp") test_system_vp();
     if (test_name == "all" || test_name == "system_late") test_system_late();
