@@ -148,8 +148,9 @@ selftest-coverage: fault-tools
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/syn
 
+# The flow's floorplan rules miss a dependency and fail under parallel make
 pnr:
-	$(MAKE) -C syn pnr BUILD=$(BUILD)/pnr
+	$(MAKE) -j1 -C syn pnr BUILD=$(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)
