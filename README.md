@@ -307,6 +307,7 @@ as KNOWN without failing.
 | Synthesis and timing of the latest changes | not run | `make synth` has not been run since the tag self-test, the close-window classing and the VP hold on an open tag error were added. The hold puts the 128 tag checks and their reduction in front of the VP decision of the same cycle, and the self-test adds a multiplexer and a check-bit XOR ahead of the tag flops. None of these paths has been timed |
 | Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the retry count of errors flagged during an abort, the parity inputs no longer masked during a rollback, and the merge ranking of the two checkpoint files (R26) |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
+| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates after 6 flagged errors, 5 cycles after the first, in lockstep and in split mode, where the Retry limit section allows at most RETRY_LIMIT + 1. Errors flagged while the context aborts are not counted toward the limit. Counting them was tried, and it made a single tag upset of an open entry, which is reported in every cycle until the discard, escalate with cause 11 in `make campaign`. A rule that counts a held input and not a repeated report of one upset is not yet designed. ERR_ADDR is 0 for the logged error, as specified, and no write issues after the flag |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
 | `a_one_open_match` of the forwarding checker | weakness found by reasoning | The specification allows two open entries of one word for the cycles between a store that lands beside a flipped open tag of its word and the rollback (`tag_open_land`). A load looked up in those cycles would meet this assertion, which forbids two open matches. No run has reached it |
