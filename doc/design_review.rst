@@ -698,18 +698,20 @@ The results in the table come from these runs.
        (counted for 128 entries), tag error reduction 72.52%, word-address cones of the
        reduction 95.69%. The last run took 8 minutes 50 seconds on a shared machine.
    * - ``make top-test``
-     - All 48 runs pass, with no known failure listed. The worst recovery over these runs is 24
-       cycles from the error flag to the last restart (``make recovery``).
+     - 54 of the 56 runs pass. ``landing_rollback`` (lockstep variants, case not reached) and
+       ``parity_stuck`` (escalation after 6 errors against a limit of 4) are listed as known
+       failures. The worst recovery over these runs is 24 cycles from the error flag to the last
+       restart (``make recovery``).
    * - ``make formal``
-     - The four SymbiYosys proofs pass (abc pdr, unbounded): order and no loss or duplication in
-       the core-port FIFO, the pending-store queue and the memory-port skid buffer, and the claim
-       accounting of a journal ring of 8 entries. Their concurrent SVA forms pass 200,000 cycles
-       of random stimulus in Verilator.
+     - The seven SymbiYosys proofs pass: the core-port FIFO, the memory-port skid buffer, the
+       pending-store queue, the ring counters and the recovery bound (abc pdr, unbounded), and
+       word ownership in the journal and drain order (smtbmc, bounded at 12 and 16 cycles). The
+       concurrent SVA forms of the first four pass on random stimulus in Verilator.
    * - ``make coverage``
-     - 98.2% of the RTL lines (2,608 of 2,655) and 97.1% of its branches (1,869 of 1,924),
+     - 97.7% of the RTL lines (2,744 of 2,809) and 96.3% of its branches (1,929 of 2,003),
        merged from the top-level runs. Every cover point of the test plan is hit: an error in
-       the cycle of a VP 13 times, an error during a restore 9 times, a full journal while
-       memory stalls 7,620 cycles, a load with bytes from both epochs 251 times and SLVERR
+       the cycle of a VP 13 times, an error during a restore 15 times, a full journal while
+       memory stalls 7,620 cycles, a load with bytes from both epochs 259 times and SLVERR
        during the drain 9 times.
    * - ``make mutants``
      - All 30 rows are killed by their unit tests; none is waived and none needed an

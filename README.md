@@ -80,57 +80,31 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator, the AXI request compare, a journal tag checker and the tag error reduction, and kyupy stuck-at simulation of the self-test pattern list and the tag self-test steps (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
 
-The last full `.ci/run` passed on a clean clone with an empty `HOME` and 8 cores: lint and
-elaboration clean, the nine unit testbenches passing, all 48 top-level runs passing with no known
-failure listed, the four proofs passing, the coverage above its targets, and all 30 mutant rows
-killed. The requirements aim at half an hour of wall time once coverage, formal and mutants are in
-CI.
+`.ci/run` passed on a clean clone with an empty `HOME`: lint and elaboration clean, the ten
+unit testbenches passing, 54 of the 56 top-level runs passing and the other two listed as known
+failures, the seven proofs passing, the coverage above its targets, and all 30 mutant rows killed.
 
 ### CI time
 
-The table gives the CPU time (user and system) of the targets that `.ci/run` runs, measured with
-`/usr/bin/time` for every recipe on a clean clone with an empty `build/ccache`, with `JOBS=2` on an
-8-core machine that other builds shared. The load on the machine differed between the two
-measurements, so a target that did not change can read up to a third apart (lint). The "before"
-column is the repository as it stood before the changes listed under the table. The wall time of a
-whole `.ci/run` on an idle machine is measured when the work is merged, and it is not given here.
+`time .ci/run` on a clean clone with an empty `HOME` took 18 minutes 17 seconds of wall time on 8
+cores and 107 minutes of CPU time (103.5 user, 3.8 system). The machine was not idle: the upset
+campaign and a layout ran beside it at a lower priority. On 2 cores that CPU time comes to at
+least 54 minutes of wall time. A run on 2 cores has not been made.
 
-| Target | Before, CPU min | Now, CPU min | Measured by |
-|---|---:|---:|---|
-| Lint: Verilator three times, slang three times, Verible | 0.4 | 0.5 | `make lint` |
-| Elaboration at both sizes | 0.2 | 0.2 | `make elab` |
-| Journal unit testbench | 21.5 | 1.5 | `make unit-journal` |
-| The other eight unit testbenches | 6.0 | 3.7 | `make unit-test` |
-| 30 mutant rows | more than 48 | 6.2 | `make mutants` |
-| Four proofs and their SVA run | not measured | 1.9 | `make formal` |
-| Top-level programs and golden state | 0.3 | 0.3 | `make dv-programs dv-golden` |
-| Top-level bench build (Verilator 2.8, C++ 17.1) | 19.9 | 19.9 | `make dv-sim` |
-| 42 of the 48 top-level runs | 35.8 | 35.8 | `make top-test` |
-| Coverage merge and report | not measured | not measured | `make coverage` |
-
-Before the changes, each of the six journal rows of the mutant table built the journal testbench
-again, at `-O0`, so those rows took more than 48 minutes in Verilator alone. They were not run to
-the end in the "before" measurement, and only one other row was (16 s, now 4 s). Nothing changed in
-the proofs, so their time is the same before and after. The top-level bench and its runs were not
-changed, so their figures were measured once, on the "before" tree. Only 42 of the 48 runs were
-measured, all of them passing, at 51 s each on average. If the other six take the same, the whole of
-CI comes to about 75 minutes of CPU time now, of which the top-level bench build and runs take 61.
-On 2 cores that is at least 38 minutes of wall time.
-
-These changes made the same checks cheaper:
+The top-level bench build (about 20 CPU minutes, of which 3 in Verilator on one thread) and its
+56 runs take most of the time. These changes made the same checks cheaper:
 
 - The journal testbench runs its cycle body (`step`) in a process of its own. Verilator inlines
   every task into each of its callers, and the body reached the main `initial` block through
-  dozens of nested calls, so the model came to 257 MB of C++ and took 8 minutes of CPU time in
-  Verilator and 13 more in the compiler. It is now 18 MB. With seed 1 the testbench prints the
-  same lines, counts included, as before.
-- The unit testbenches whose run took a second or less are compiled with `-O0`, and the journal
-  and forwarding testbenches with `-O1`, instead of Verilator's default `-Os`. One 1.1 MB file of
-  the checkpoint testbench took 100 s at `-Os` and 7 s at `-O0`.
+  dozens of nested calls, so the model came to 257 MB of C++ and took 21 CPU minutes to build. It
+  is now 18 MB and takes 1.5 minutes, and with seed 1 it prints the same lines as before.
+- The unit testbenches whose run takes a second or less are compiled with `-O0`, and the journal
+  and forwarding testbenches with `-O1`, instead of Verilator's default `-Os`.
 - The unit testbenches are built with `-fno-dfg`, and a mutant row builds its testbench with the
   unit's own flags. Verilator's DFG pass renumbers its temporaries after any change to the RTL,
-  which changes the model's header and so every object. Without it a mutant build changes only a
-  few files, and `ccache` serves the rest from the unit's own build.
+  which changes every object. Without it a mutant build changes only a few files, and `ccache`
+  serves the rest from the unit's own build. The 30 rows now take about 6 CPU minutes, where the
+  six journal rows alone took more than 48.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -224,12 +198,12 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 303 rollbacks in 21 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 24 cycles, worst of 5,290 rollbacks in the 15 complete shards of `make campaign` | yes | `make recovery` after `make top-test` or `make campaign` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 313 rollbacks in 24 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500) | yes | `make recovery` after `make top-test` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 18,750 counted upsets (15 of the 16 shards ran to the end; shard 14 stopped on an assertion after 1,226): 7,166 corrected, 5,289 rolled back, 6,295 escalated, 0 masked, 0 missed, and 6,183 more upsets dead and not counted. 13 shards fail their own checks (see the known issues) | no, 18,750 of 20,000 counted | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | 28 min 49 s wall, 104 min CPU, on 8 cores shared with a `.ci/run` | | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.28%, 185,294 of 190,466 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.89%, tag error reduction 72.52%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
-| RTL line and branch coverage over the top-level runs | 90% each | 98.2% of lines (2,608 of 2,655), 97.1% of branches (1,869 of 1,924); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
+| RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 22,333 | no | `make synth` |
