@@ -588,6 +588,18 @@ Findings
      - ``make elab`` failed on the merge of the two changes at JournalDepth 32 and 128 with two
        logic loops, one per ring, through the lines above, and passes with the fix.
        ``tag_open_vp`` places open tag upsets in VP cycles.
+   * - R28
+     - Found by a top-level run, not by the review. Split mode, RETRY_LIMIT 0, memory writes held
+       200 cycles. Two word-address bits of a closing entry's tag flip one cycle after its VP, the
+       repair decode is uncorrectable and the block escalates with cause 7. The failed repair kept
+       the drain's frees held, so BREADY stayed low, and 2,000 cycles later memory had taken 8 AW
+       and 8 last W beats but returned only 3 B.
+     - High
+     - Fixed. A failed repair writes nothing, so it releases the frees of its ring, and the drain
+       takes the B of every accepted write after the escalation. ``a_repair_holds_free`` and
+       ``a_repair_keeps_allocation`` leave out the failed state.
+     - ``close_window_error`` (double tag upsets in split mode) passes in ``make top-test``, and
+       the double-flip cases of ``make unit-journal`` check that the frees are released.
 
 Changes without a finding
 -------------------------
