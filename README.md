@@ -300,6 +300,7 @@ as KNOWN without failing.
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 | Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
+| CI time on 2 cores | not measured | `.ci/run` took 18 min 17 s of wall time on 8 cores and 107 minutes of CPU time (`time .ci/run`). On 2 cores that is at least 54 minutes, close to the one-hour aim, and no run on 2 cores has been made. The top-level bench build and its runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
