@@ -131,8 +131,8 @@ module srr_commit_if
 
   // Take each parity input one cycle before its record is aligned, so that the registered error
   // is flagged in the cycle the record reaches the aligned stream and no VP can include it. The
-  // commit squash does not mask it, because a parity input held high during a rollback must keep
-  // counting toward the retry limit.
+  // commit squash does not mask it, so that a parity input held high through a rollback restarts
+  // the restore and counts toward the retry limit once the abort has ended.
   always_comb begin
     leading_parity[Leader]   = lockstep ? leader_parity_q[StaggerCycles-1]
                                         : core_parity_error_i[Leader];
