@@ -28,7 +28,7 @@ RTL_F       := rtl/srr.f
 SVA_F       := rtl/sva/srr_sva.f
 RTL_SRC     := $(shell sed -e 's/\#.*//' -e '/^\s*$$/d' $(RTL_F))
 SVA_SRC     := $(shell sed -e 's/\#.*//' -e '/^\s*$$/d' $(SVA_F))
-SV_FILES    := $(shell git ls-files '*.sv' 2>/dev/null)
+SV_FILES    := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 # Shipped builds: the full-size block and the reduced journal used for layout
 LAYOUT_DEPTH := 32

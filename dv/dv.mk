@@ -31,6 +31,7 @@ DV_TB_SRC    := dv/tb/srr_tb_pkg.sv dv/tb/srr_core_model.sv dv/tb/srr_axi_mem.sv
                 dv/tb/srr_tests.sv dv/tb/srr_directed_tests.sv dv/tb/srr_upset_sites.sv \
                 dv/tb/srr_campaign.sv dv/tb/srr_recovery_monitor.sv dv/tb/srr_tb_top.sv \
                 dv/coverage/srr_cover_points.sv
+DV_TB_INC    := $(wildcard dv/tb/*.svh)
 DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt) dv/tb/srr_tb.vlt dv/coverage/coverage.vlt
 # The bench always counts line and cover-point coverage, so that make coverage merges the data of
 # the test runs instead of running them again. The line counters split the core port's accept
@@ -38,7 +39,7 @@ DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt) dv/tb/srr_tb.vlt dv/coverage/co
 DV_VFLAGS    := --cc --exe --main --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
                 --output-split 3000 --output-split-cfuncs 300 \
                 --coverage-line --coverage-user -Wno-UNOPTFLAT \
-                -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
+                -Idv/tb -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
 
 .PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
 
@@ -81,7 +82,7 @@ $(DV_CASES)/%.golden: $(DV_CASES)/%.elf
 .PRECIOUS: $(DV_CASES)/%.elf
 
 # Simulator
-$(DV_SIM): $(RTL_F) $(SVA_F) $(RTL_SRC) $(SVA_SRC) $(DV_TB_SRC)
+$(DV_SIM): $(RTL_F) $(SVA_F) $(RTL_SRC) $(SVA_SRC) $(DV_TB_SRC) $(DV_TB_INC)
 	@mkdir -p $(DV_SIM_DIR)
 	@echo "dv: building the testbench with Verilator"
 	$(VERILATOR) $(DV_VFLAGS) $(DV_WAIVERS) -f $(RTL_F) -f $(SVA_F) $(DV_TB_SRC)
