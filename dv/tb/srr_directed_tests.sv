@@ -644,6 +644,7 @@ module srr_directed_tests;
   `include "srr_directed_retry.svh"
   `include "srr_directed_device.svh"
   `include "srr_directed_upsets.svh"
+  `include "srr_directed_review.svh"
 
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
@@ -763,6 +764,14 @@ module srr_directed_tests;
       "close_window_error":
       fork
         test_close_window_error();
+      join
+      "parity_drain_wait":
+      fork
+        test_parity_drain_wait();
+      join
+      "tag_repair_fail":
+      fork
+        test_tag_repair_fail();
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase
