@@ -22,6 +22,22 @@ decode cycles, and upsets that land in the VP cycle or in the close window. A ro
 a fault that a run shows. The changes in which no fault was found are listed, with the cases worked
 and the runs made, under `Changes without a finding`_.
 
+Rows from R29 on come from a review of the changes made after that review: the tag array's closing
+bit taken from the pending validate alone (the fix of R27), the drain's frees released after a
+failed tag repair (the fix of R28), the parity inputs flagged during a rollback with ERR_ADDR 0 for
+a parity error, the ranking of the two checkpoint files' reports in lockstep (the fix of R26), the
+VP held off by an open tag that fails its check in the VP cycle, the two open entries of one word
+allowed after a store lands beside a flipped open tag, and the classing of ECC and tag errors in
+closing entries as validated data in the tag check, the repair and the load and drain decoders.
+The review read the RTL of each change with ``git show``, the checkers changed with it, and the
+sections of the interface specification and the architecture description that it touches. It
+worked cases through the logic cycle by cycle: upsets first checked in the VP cycle, in the cycle
+after it and in the close cycle, with the validate taken at once or held pending, a repair that
+fails while memory holds AWREADY low and BVALID late, a parity input pulsed and held high in every
+state of the context, and reports of both checkpoint files in one cycle. The retry count of errors
+flagged during an abort, which changed beside these fixes, was read only where the parity inputs
+meet it.
+
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
 make targets. The results quoted are those of the runs listed under `Runs`_.
@@ -600,6 +616,29 @@ Findings
        ``a_repair_keeps_allocation`` leave out the failed state.
      - ``close_window_error`` (double tag upsets in split mode) passes in ``make top-test``, and
        the double-flip cases of ``make unit-journal`` check that the frees are released.
+   * - R29
+     - Reviewed change, parity inputs flagged during a rollback, worked with a held error input.
+       Lockstep, RETRY_LIMIT 3, memory writes taking 150 cycles. COMMAND.DRAIN is written, the
+       cores halt, the drain VP is taken, and the context waits for its journal to drain
+       (CTX0_STATE DRAINING, OCCUPANCY 59). Core 1's parity input is then held high. The Retry
+       limit section lets a persistent error escalate after at most RETRY_LIMIT + 1 errors, and
+       the Drain handshake section recovers an error during the handshake before it goes on.
+       ``srr_sequencer_context.sv`` classes an error as a rollback only while the context runs or
+       restores, so every report is logged and counted in ERR_COUNT and nothing else happens,
+       while ``srr_sequencer.sv`` stops the drain in the cycle of every report. 1,000 cycles after
+       the first flag the block had not escalated, had issued no AW, and STATUS.DRAINED was 0.
+       The handshake hangs with no reset request. In split mode a held input of core 0 stops the
+       drain of both rings in the same way (OCCUPANCY 113, no AW in 1,000 cycles). A single
+       parity pulse in that state is logged and neither rolls back nor escalates. The fault is
+       older than the change, because the commit squash that used to mask the parity inputs is
+       low in that state.
+     - Medium
+     - Open (``srr_sequencer_context.sv``, ``srr_sequencer.sv``). The specification does not say
+       what an error of a context that waits for its drain does. Either the sequencer recovers or
+       escalates such an error, as the Drain handshake and Retry limit sections state now, or the
+       specification gives it an outcome that cannot hang the handshake.
+     - ``parity_drain_wait`` fails in both held variants and in the pulsed one, and is listed as
+       a known failure.
 
 Changes without a finding
 -------------------------
@@ -664,6 +703,65 @@ unless a run is named.
        upset), and the assertion without an upset, where every tag holds its code and the check
        is unchanged. Together with the previous change it forms the loop of R27.
      - ``campaign_ci``, ``tag_repair_top`` and ``close_window_error`` pass on the change
+   * - Closing bit of the tag array taken from the pending validate alone, the fix of R27
+       (``srr_journal.sv``, ``srr_journal_tags.sv``)
+     - An open tag first failing in the VP cycle with the validate taken at once and with it held
+       pending, in the cycle after the VP, in the close cycle and in a second VP while the close
+       waits. In the VP cycle the closing bit is low in both cases, so the failing tag holds the
+       VP off and no signal of the VP cycle feeds the closing bit. From the cycle after the VP the
+       entry is validated or the closing bit is high, so the error is classed validated and
+       repaired. A discard that meets the close is held until the ring has no closing entry left.
+       Forwarding already took its closing bit from the pending validate, and an open read granted
+       in the VP cycle is held off by the load table's open request.
+     - ``make unit-journal`` passes (3 upsets in the VP cycle held the VP off, 2 in the close
+       window repaired 1 and escalated 1). RUN_R27
+   * - Frees released after a failed tag repair, the fix of R28 (``srr_journal.sv``,
+       ``srr_journal_repair.sv``)
+     - Two word-address bits of a validated entry flipped with 6 or 7 writes outstanding and
+       AWREADY held low, in lockstep and split mode. The frees are held in the decode cycle and
+       released from the next cycle, in which the repair is failed, one cycle before the report
+       reaches the sequencer. An entry freed by a B after the release clears its written bit, and
+       its report is already registered. The failed repair stays busy, so the ring takes no request
+       after the escalation, and in split mode the other ring's frees are never held.
+     - ``tag_repair_fail`` (new) passes in both modes: escalation with cause 7, uncorrectable, with
+       the flipped address in ERR_ADDR, no AW after the flag and as many B as AW and last W
+       handshakes. ``make unit-journal`` passes. RUN_R28
+   * - Parity inputs flagged during a rollback, ERR_ADDR 0 for a parity error
+       (``srr_commit_if.sv``, sequencer)
+     - A pulse and a held input during the abort (logged, not counted, the drain stopped in each
+       cycle), during the restore before the commit records are released (the beats start again
+       and the retry count grows), across the lockstep stagger line at the abort, a parity error
+       and a commit mismatch in one cycle (the mismatch is logged with its PC), and a held input in
+       every other state of the context, which found R29. The known failure ``parity_stuck`` was
+       not analysed further.
+     - ``make unit-sequencer`` passes. RUN_PARITY
+   * - Ranking of the two checkpoint files' reports in lockstep, the fix of R26
+       (``srr_checkpoint.sv``)
+     - A log-slot double error in file 1 with a corrected error in file 0, the reverse, a
+       log-slot double error in both files, a checkpoint double error against a log-slot double
+       error, and a restore of file 0, during which file 1 is not scrubbed. A corrected error that
+       loses the ranking is still written back.
+     - ``make unit-checkpoint`` passes, ``test_scrub_pair`` included.
+   * - VP held off by an open tag that fails its check (``tag_open_vp``), and two open entries of
+       one word after a store lands beside a flipped open tag (``tag_open_land``,
+       ``srr_journal_checker.sv``)
+     - A failing open tag in a ring with a merge error, a state error or an uncorrectable repair
+       report in the same cycle, which outrank it while it stays reported, a store that coalesces
+       into the flipped entry and ends the report, and a load in the two-open-entry window. The
+       load waits in the match stage while the flipped tag fails and is dropped by the discard. A
+       store that ends the report early writes the entry's own word back, so no lookup meets two
+       open entries of one word, and ``a_one_open_match`` of the forwarding checker is not reached
+       by this case. The journal checker leaves out only entries whose tag code fails, which needs
+       an upset.
+     - RUN_OPEN
+   * - Classing of ECC and tag errors in closing entries as validated data (tag check, repair,
+       load and drain decoders)
+     - A load read granted in the close window, the class taken at the grant against the class
+       in the flag cycle (the VP is held off from the read request to the decode), an insert
+       decode, which never reads a closing entry after the VP, and the drain, which reads only
+       entries below ``start``. A closing store that lands in an entry under repair before, in
+       and after the repair read.
+     - RUN_CLOSE
 
 Runs
 ----
