@@ -25,6 +25,11 @@ is reset by the same reset as the block, because the AXI peers of the block are 
 | `srr_tb_top.u_recovery` | `srr_recovery_monitor` | Recovery time from error flag to restart, reported after each test |
 | `srr_tb_top.u_directed` | `srr_directed_tests` | Directed recovery, device and reset tests; `has_test(name)` selects it before `u_tests` |
 
+The directed tests are tasks of `srr_directed_tests`, in files included by topic: shared helpers
+(`srr_directed_common.svh`), rollback and restore (`srr_directed_recovery.svh`), retry and
+escalation (`srr_directed_retry.svh`), device, drain and reset (`srr_directed_device.svh`) and
+journal upsets (`srr_directed_upsets.svh`).
+
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
 
