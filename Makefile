@@ -92,6 +92,7 @@ include dv/dv.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/gl/gl.mk
 
 # Protocol models (outside CI)
 model:

@@ -212,6 +212,7 @@ module srr_tb_top;
       .discard_i          (discard)
   );
 
+`ifndef SRR_GATE_LEVEL
   srr_tests u_tests ();
 
   // Upset sites, campaign and recovery time
@@ -219,6 +220,7 @@ module srr_tb_top;
   srr_campaign u_campaign ();
   srr_recovery_monitor u_recovery ();
   srr_directed_tests u_directed ();
+`endif
 
   // Ideal data port: every request is taken at once and answered in the next cycle. It writes
   // the memory model through its backdoor, so it is a plain always block.
@@ -752,6 +754,7 @@ module srr_tb_top;
     end
   endtask
 
+`ifndef SRR_GATE_LEVEL
   // Classify each cycle of a running core that does not move its request on
   for (genvar core = 0; core < NumCores; core++) begin : gen_stall
     logic write_wait;
@@ -823,6 +826,7 @@ module srr_tb_top;
       end
     end
   end
+`endif
 
   // Print the stall and VP tables of the perf run
   task automatic report_stalls(input longint unsigned ideal_cycles[NumCores]);
@@ -1036,6 +1040,7 @@ module srr_tb_top;
       u_periph.clear_counters();
       reload_programs();
 
+`ifndef SRR_GATE_LEVEL
       case (test_name)
         "program": run_program();
         "perf": run_perf();
@@ -1047,6 +1052,14 @@ module srr_tb_top;
           end
         end
       endcase
+`else
+      // Run programs only on a netlist
+      if (test_name == "program") begin
+        run_program();
+      end else begin
+        error($sformatf("test %s is not in the gate-level build", test_name));
+      end
+`endif
 
       // Count what the models saw during the test
       if (u_model.error_count() != model_errors) begin
@@ -1062,7 +1075,9 @@ module srr_tb_top;
       end
 
       test_running = 1'b0;
+`ifndef SRR_GATE_LEVEL
       u_recovery.report();
+`endif
       if (test_errors == 0) begin
         tests_passed++;
         $display("[%0d] PASS %s", cycle, test_name);
