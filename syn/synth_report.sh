@@ -63,6 +63,22 @@ wns=$(awk '/^worst slack/ {print $NF; exit}' "$timing")
 echo "synth: worst setup slack at the slow corner ${wns} ns (report $timing)"
 grep -E '^Startpoint|^Endpoint|slack \(' "$timing" | head -30 | sed 's/^/synth: /'
 
+# Print the worst path of each named group of timing.tcl
+for group in open_tag_vp_hold tag_selftest_write; do
+  slack=$(awk -v group="$group" '
+    $0 == "timing: group " group { found = 1; next }
+    found && /^timing: group/ { exit }
+    found && /slack \(/ { print $1; exit }
+  ' "$timing")
+  [ -n "$slack" ] || { echo "synth: FAILED, no path of group $group in $timing"; exit 1; }
+  echo "synth: worst setup slack of $group ${slack} ns"
+  awk -v group="$group" '
+    $0 == "timing: group " group { found = 1; next }
+    found && /^(Startpoint|Endpoint)/ { print "synth:   " $0 }
+    found && /slack \(/ { exit }
+  ' "$timing"
+done
+
 # Fail on negative setup slack, since the clock is not relaxed to meet it
 awk -v wns="$wns" 'BEGIN { exit !(wns < 0) }' && { echo "synth: FAILED, negative setup slack"; exit 1; }
 exit 0

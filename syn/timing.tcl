@@ -12,3 +12,19 @@ report_checks -corner slow -path_delay max -group_path_count 10 -endpoint_path_c
   -to [concat [all_registers -data_pins] [all_outputs]] -format full -digits 3
 report_worst_slack -max -digits 3
 report_tns -digits 3
+
+# Report the worst path of each named group; an empty group fails the report
+proc report_group {name args} {
+  puts "timing: group $name"
+  foreach {option objects} $args {
+    if {[llength $objects] == 0} {
+      puts "timing: group $name has no $option objects"
+      return
+    }
+  }
+  report_checks -corner slow -path_delay max -format full -digits 3 {*}$args
+}
+
+report_group open_tag_vp_hold -through [get_nets journal_seq_decode_busy*]
+report_group tag_selftest_write -from [get_pins u_journal/u_tag_selftest/*/CLK] \
+  -to [get_pins -hierarchical u_journal/u_tags/g_fields*check_field_q*/D]
