@@ -79,6 +79,8 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator, the AXI request compare, a journal tag checker and the tag error reduction, and kyupy stuck-at simulation of the self-test pattern list and the tag self-test steps (outside CI) |
 | `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
+| `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
+| `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
 `.ci/run` passed on a clean clone with an empty `HOME`: lint and elaboration clean, the ten
 unit testbenches passing, 54 of the 56 top-level runs passing and the other two listed as known
@@ -205,9 +207,11 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.28%, 185,294 of 190,466 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.89%, tag error reduction 72.52%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
-| Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 22,333 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +1.044 ns (tag repair decode to the tag check bits) | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 135,444 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 22,478 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +1.109 ns (tag repair decode to the tag check bits) | yes | `make synth` |
+| Control outputs known after a reset from unknown state, synthesized netlist | every one | 27 of 27 | yes | `make gl-reset` |
+| Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes | yes | `make gl-program` |
 
 ### Synthesis by unit
 
@@ -215,26 +219,34 @@ The same properties are concurrent assertions in these bound checkers, listed in
 the local counts of every kept module to its unit by instance path. It fails if the units do not
 sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
 gives three `make synth` runs at full size: before and after the area changes listed below the
-table (+1.949 ns and +1.979 ns of slack), and the design as it stands, which adds the self-test
-multiplexers of both comparators, tag repair, the (42,35) tag code, the device replay entry, the
-drain stop and the memory port's hold to the second run. The scrub verdict that holds off a VP
-and the escalation stop are on paths with more slack than the worst one, which runs from the tag
-repair's decode into the tag check bits.
+table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.109 ns). The last run
+adds to the second the self-test multiplexers of both comparators, tag repair, the (42,35) tag
+code, the device replay entry, the drain stop, the memory port's hold, the tag self-test, the
+close-window classing and the VP hold on an open tag error. Its worst path runs from the tag
+repair's decode into the tag check bits of every entry.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 33,998 | 5,888 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 17,872 | 1,521 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,726 | 804 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 15,800 | 2,132 | 16 |
-| Memory port | 1,101 | 407 | 1,101 | 407 | 1,250 | 417 | 0 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,259 | 5,888 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,297 | 1,665 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,623 | 804 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,379 | 2,132 | 16 |
+| Memory port | 1,101 | 407 | 1,101 | 407 | 1,267 | 417 | 0 |
 | Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,529 | 2,011 | 0 |
-| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,236 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,865 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,371 | 275 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,508 | 1,591 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,028 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,991 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,297 | 275 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,531 | 1,592 | 0 |
 | Top and reset synchronizer | 3 | 2 | 3 | 2 | 243 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,398 | 22,333 | 272 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 135,444 | 22,478 | 272 |
+
+`make synth` also reports the worst path of two groups that end in the same cycle as the tag
+checks. Both meet the clock with more slack than the worst path.
+
+| Path group | Path | Worst setup slack |
+|---|---|---:|
+| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its error log (`seq_apb_error_o`) | +2.905 ns |
+| `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.480 ns |
 
 These changes removed logic that carried no function. No feature or check was dropped.
 
@@ -269,6 +281,31 @@ The units that stay far above the plan do so for these reasons:
 The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
 (`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
 
+### Gate-level checks
+
+Two targets outside CI simulate the netlist that `make synth` writes (`1_2_yosys.v` in the flow's
+results folder). `GL_NETLIST` names another netlist. Both targets fail when the netlist is
+missing, so you must run `make synth` first. Both simulations are zero-delay.
+
+| Target | Simulator and models | Check | Result |
+|---|---|---|---|
+| `make gl-reset` | Icarus with `-gno-specify`, the PDK's standard-cell Verilog and the vendor model of the SRAM macro (`FUNCTIONAL`) | Every flop starts unknown and every input is idle. The clock runs 4 cycles with reset released, then reset is asserted for 8 cycles and released. The 27 control outputs must be known in the last reset cycle and in each of the 64 cycles after the release: the valids and readies of both core ports and the memory port, PREADY, PSLVERR, the abort, halt, beat valid and restart of both restore ports, the interrupt and the reset request | passes. 22 of the 27 outputs are unknown before the reset, and all 27 are known from the last reset cycle on |
+| `make gl-program` | Verilator, with cell models that Yosys writes from the typical Liberty file and the vendor model of the SRAM macro (`FUNCTIONAL`) | The `sort_lockstep` run of `dv/tb/tests.list` on the top-level testbench (`GL_TEST` names another run of the `program` test), with the golden-state compare and the reference model's checks | passes. The program halts at cycle 408,872, and at cycle 409,033 the journal has drained, both cores match the golden registers and the 2,292 golden words, and the reference model counts 0 errors over 352 VPs, 4,212 write beats and 21,589 loads |
+
+The top-level testbench reaches into the RTL hierarchy for its directed tests, the upset campaign
+and its stall counters. Built with `SRR_GATE_LEVEL` defined, it leaves these out and runs the
+`program` test alone. The bound checkers and cover points are not compiled. The reference model
+still takes the VP and discard events from the ports of `u_sequencer`, which the hierarchical
+netlist keeps under the same names.
+
+Verilator cannot read the PDK's cell models, which are built from primitives, so the cells come
+from the Liberty file through Yosys (`read_liberty`). Yosys leaves out the clock gate
+`sg13g2_lgcp_1`, whose function is a state table, so `dv/gl/sg13g2_lgcp_1.v` gives that table's
+latch and AND gate. On a loaded 8-core machine the build of `make gl-program` took 13.5 minutes
+in Verilator and about 16 minutes of C++ compilation with 2 jobs, and the run took 107 seconds. The
+same simulator run by hand with `+verilator+rand+reset+2 +verilator+seed+7`, which starts every
+flop of the netlist from a random value, passed with the same figures.
+
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
@@ -277,8 +314,7 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Synthesis and timing of the latest changes | not run | `make synth` has not been run since the tag self-test, the close-window classing and the VP hold on an open tag error were added. The hold puts the 128 tag checks and their reduction in front of the VP decision of the same cycle, and the self-test adds a multiplexer and a check-bit XOR ahead of the tag flops. None of these paths has been timed |
+| Cells 135,444 and flops 22,478 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the parity inputs no longer masked during a rollback with ERR_ADDR 0 for a parity error, and the merge ranking of the two checkpoint files (R26) |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
 | `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates after 6 flagged errors, 5 cycles after the first, in lockstep and in split mode, where the Retry limit section allows at most RETRY_LIMIT + 1. Errors flagged while the context aborts are not counted toward the limit. Counting them was tried, and it made a single tag upset of an open entry, which is reported in every cycle until the discard, escalate with cause 11 in `make campaign`. A rule that counts a held input and not a repeated report of one upset is not yet designed. ERR_ADDR is 0 for the logged error, as specified, and no write issues after the flag |
@@ -297,6 +333,7 @@ as KNOWN without failing.
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
 | Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
 | Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
+| Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 | Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
@@ -308,7 +345,7 @@ as KNOWN without failing.
 | Folder | Contents |
 |---|---|
 | `rtl/` | The RTL (`srr.f`), the bound assertion checkers (`sva/srr_sva.f`) and the lint waivers |
-| `dv/` | The top-level testbench (`tb/`), programs and the self-test pattern list (`tests/cases/`), unit testbenches (`unit/`), proofs (`formal/`), cover points (`coverage/`), the mutant table (`mutants/`) and the stuck-at flow of the checkers (`fault/`) |
+| `dv/` | The top-level testbench (`tb/`), programs and the self-test pattern list (`tests/cases/`), unit testbenches (`unit/`), proofs (`formal/`), cover points (`coverage/`), the mutant table (`mutants/`), the stuck-at flow of the checkers (`fault/`) and the gate-level checks (`gl/`) |
 | `model/` | Murphi models of the validate, drain and rollback protocol and of the insert and lookup pipeline |
 | `doc/` | Specification, architecture and design review, in reStructuredText |
 | `syn/` | OpenROAD-flow configuration, constraints, and the timing and per-unit report scripts |
