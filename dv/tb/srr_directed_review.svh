@@ -6,8 +6,8 @@ task automatic wait_drain_vp(input string what, input int ctx, output bit reache
   int unsigned waited;
   int unsigned count;
   bit seen;
-  cores = srr_tb_top.running_cores();
-  waited = 0;
+  cores   = srr_tb_top.running_cores();
+  waited  = 0;
   reached = 1'b0;
   while ((srr_tb_top.core_halted & cores) != cores && waited < 20000 &&
          !srr_tb_top.reset_request) begin
@@ -90,9 +90,8 @@ task automatic test_parity_drain_wait();
     srr_tb_top.u_tests.read_register(RegOccupancy, occupancy);
     reached = reached && (status & StatusDrained) == 0 && occupancy != 0 &&
         status[StatusContextShift+StatusContextStride*ctx+:3] == 3'd4;
-    srr_tb_top.u_tests.note($sformatf(
-                            "%s: STATUS %08x and OCCUPANCY %0d after the drain VP", what, status,
-                            occupancy));
+    srr_tb_top.u_tests.note(
+        $sformatf("%s: STATUS %08x and OCCUPANCY %0d after the drain VP", what, status, occupancy));
     srr_tb_top.u_tests.check(reached, {
                              what, ": case not reached, no draining context with entries left"});
     if (!reached) begin
@@ -132,7 +131,9 @@ task automatic test_parity_drain_wait();
                               occupancy,
                               count,
                               aw_during,
-                              abort_rises[last_core(ctx)] - abort_before
+                              abort_rises[last_core(
+                                  ctx
+                              )] - abort_before
                               ));
       srr_tb_top.u_tests.check(escalated || (status & StatusDrained) != 0, $sformatf(
                                "%s: %0d cycles after the first flag the block has neither escalated nor drained",
@@ -160,7 +161,9 @@ task automatic test_parity_drain_wait();
                               what,
                               first_flag,
                               rollbacks_after - rollbacks_before,
-                              abort_rises[last_core(ctx)] - abort_before
+                              abort_rises[last_core(
+                                  ctx
+                              )] - abort_before
                               ));
       srr_tb_top.u_tests.check(rollbacks_after == rollbacks_before + 1, $sformatf(
                                "%s: %0d rollbacks after a parity error during the handshake, expected 1",
