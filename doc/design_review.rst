@@ -29,9 +29,8 @@ a parity error, the ranking of the two checkpoint files' reports in lockstep (th
 VP held off by an open tag that fails its check in the VP cycle, the two open entries of one word
 allowed after a store lands beside a flipped open tag, and the classing of ECC and tag errors in
 closing entries as validated data in the tag check, the repair and the load and drain decoders.
-The review read the RTL of each change with ``git show``, the checkers changed with it, and the
-sections of the interface specification and the architecture description that it touches. It
-worked cases through the logic cycle by cycle: upsets first checked in the VP cycle, in the cycle
+The review read the RTL of each change, the checkers changed with it, and the sections of the
+interface specification and the architecture description that it touches. It worked cases through the logic cycle by cycle: upsets first checked in the VP cycle, in the cycle
 after it and in the close cycle, with the validate taken at once or held pending, a repair that
 fails while memory holds AWREADY low and BVALID late, a parity input pulsed and held high in every
 state of the context, and reports of both checkpoint files in one cycle. The retry count of errors
@@ -633,10 +632,12 @@ Findings
        older than the change, because the commit squash that used to mask the parity inputs is
        low in that state.
      - Medium
-     - Open (``srr_sequencer_context.sv``, ``srr_sequencer.sv``). The specification does not say
-       what an error of a context that waits for its drain does. Either the sequencer recovers or
-       escalates such an error, as the Drain handshake and Retry limit sections state now, or the
-       specification gives it an outcome that cannot hang the handshake.
+     - Open (``srr_sequencer_context.sv``, ``srr_sequencer.sv``). The Drain handshake section
+       says only that an error during the handshake is recovered first, and does not say how for a
+       context whose cores are halted at its drain VP. Either the sequencer rolls back or escalates
+       such an error, as that section and the Retry limit section read now, or the specification
+       gives it an outcome that cannot hang the handshake, for example an escalation of a
+       persistent error.
      - ``parity_drain_wait`` fails in both held variants and in the pulsed one, and is listed as
        a known failure.
 
@@ -714,7 +715,9 @@ unless a run is named.
        Forwarding already took its closing bit from the pending validate, and an open read granted
        in the VP cycle is held off by the load table's open request.
      - ``make unit-journal`` passes (3 upsets in the VP cycle held the VP off, 2 in the close
-       window repaired 1 and escalated 1). RUN_R27
+       window repaired 1 and escalated 1). ``tag_open_vp`` passes in its four variants.
+       ``make elab`` finds no loop at JournalDepth 128 and 32, and ``make formal-journal``
+       passes.
    * - Frees released after a failed tag repair, the fix of R28 (``srr_journal.sv``,
        ``srr_journal_repair.sv``)
      - Two word-address bits of a validated entry flipped with 6 or 7 writes outstanding and
@@ -725,7 +728,8 @@ unless a run is named.
        after the escalation, and in split mode the other ring's frees are never held.
      - ``tag_repair_fail`` (new) passes in both modes: escalation with cause 7, uncorrectable, with
        the flipped address in ERR_ADDR, no AW after the flag and as many B as AW and last W
-       handshakes. ``make unit-journal`` passes. RUN_R28
+       handshakes. ``close_window_error`` passes, its double tag upsets in split mode included, and
+       ``make unit-journal`` passes.
    * - Parity inputs flagged during a rollback, ERR_ADDR 0 for a parity error
        (``srr_commit_if.sv``, sequencer)
      - A pulse and a held input during the abort (logged, not counted, the drain stopped in each
@@ -734,7 +738,8 @@ unless a run is named.
        and a commit mismatch in one cycle (the mismatch is logged with its PC), and a held input in
        every other state of the context, which found R29. The known failure ``parity_stuck`` was
        not analysed further.
-     - ``make unit-sequencer`` passes. RUN_PARITY
+     - ``make unit-sequencer`` passes. ``parity_stuck`` fails as its known-failure line says,
+       and ``parity_drain_wait`` fails on R29.
    * - Ranking of the two checkpoint files' reports in lockstep, the fix of R26
        (``srr_checkpoint.sv``)
      - A log-slot double error in file 1 with a corrected error in file 0, the reverse, a
@@ -753,7 +758,9 @@ unless a run is named.
        open entries of one word, and ``a_one_open_match`` of the forwarding checker is not reached
        by this case. The journal checker leaves out only entries whose tag code fails, which needs
        an upset.
-     - RUN_OPEN
+     - ``tag_open_land`` passes in its four variants, with at most 2 open entries of the word
+       before the rollback. ``tag_open_vp`` passes in its four variants, and ``make unit-journal``
+       passes.
    * - Classing of ECC and tag errors in closing entries as validated data (tag check, repair,
        load and drain decoders)
      - A load read granted in the close window, the class taken at the grant against the class
@@ -761,7 +768,9 @@ unless a run is named.
        decode, which never reads a closing entry after the VP, and the drain, which reads only
        entries below ``start``. A closing store that lands in an entry under repair before, in
        and after the repair read.
-     - RUN_CLOSE
+     - ``make unit-forward`` passes (421 closes with stores landing, 12 reads of closing entries,
+       3 of them upset), and ``make unit-drain`` and ``make unit-journal`` pass.
+       ``close_window_error`` passes in its 12 variants.
 
 Runs
 ----
@@ -927,5 +936,19 @@ separate run of the case ``test_scrub_pair`` failed on R26. That case is now par
 ``tag_repair_top`` and ``campaign_ci`` pass on the close-window change and on the open-tag change,
 each on its own. ``scripts/elab_check.sh`` passes on each of those two changes at JournalDepth 32
 and fails on their merge (R27).
+
+The review of the changes from R29 on made these runs of its own, on RTL equal to that of the
+merge of the gate-level checks. ``make unit-journal`` (depth 128), ``make unit-checkpoint``,
+``make unit-sequencer``, ``make unit-forward`` and ``make unit-drain`` pass, and so do ``make
+elab`` at both depths, ``make formal-journal`` and ``make formal-recovery``. The top-level bench
+was compiled with its C++ at ``-O0`` instead of ``-Os`` to shorten the build on a shared machine,
+which changes the speed of a run and not its result. On it ``tag_repair_fail``, ``tag_open_land``,
+``tag_open_vp`` and ``close_window_error`` pass, ``parity_stuck`` fails as its known-failure line
+says, and ``parity_drain_wait`` fails on R29. A first ``tag_open_vp`` run stopped at the bench's
+900-second limit at ``-O0`` and was run again without it. Not run for these rows: ``make
+top-test`` as a whole, ``retry_limit``, ``restore_restart``, ``tag_repair_top``,
+``containment_ecc`` and ``campaign_ci`` (stopped or not started for lack of time at ``-O0``),
+``make campaign``, the other five proofs of ``make formal``, ``make coverage``, ``make mutants``
+and ``make synth``.
 
 ``make pnr`` has not been run for this table.
