@@ -937,18 +937,17 @@ separate run of the case ``test_scrub_pair`` failed on R26. That case is now par
 each on its own. ``scripts/elab_check.sh`` passes on each of those two changes at JournalDepth 32
 and fails on their merge (R27).
 
-The review of the changes from R29 on made these runs of its own, on RTL equal to that of the
-merge of the gate-level checks. ``make unit-journal`` (depth 128), ``make unit-checkpoint``,
-``make unit-sequencer``, ``make unit-forward`` and ``make unit-drain`` pass, and so do ``make
-elab`` at both depths, ``make formal-journal`` and ``make formal-recovery``. The top-level bench
-was compiled with its C++ at ``-O0`` instead of ``-Os`` to shorten the build on a shared machine,
-which changes the speed of a run and not its result. On it ``tag_repair_fail``, ``tag_open_land``,
-``tag_open_vp`` and ``close_window_error`` pass, ``parity_stuck`` fails as its known-failure line
-says, and ``parity_drain_wait`` fails on R29. A first ``tag_open_vp`` run stopped at the bench's
-900-second limit at ``-O0`` and was run again without it. Not run for these rows: ``make
-top-test`` as a whole, ``retry_limit``, ``restore_restart``, ``tag_repair_top``,
-``containment_ecc`` and ``campaign_ci`` (stopped or not started for lack of time at ``-O0``),
-``make campaign``, the other five proofs of ``make formal``, ``make coverage``, ``make mutants``
-and ``make synth``.
+The review of the changes from R29 on made these runs of its own, on RTL equal to that of the merge
+of the gate-level checks. ``make unit-journal`` (depth 128), ``make unit-checkpoint``, ``make
+unit-sequencer``, ``make unit-forward`` and ``make unit-drain`` pass, and so do ``make elab`` at
+both depths, ``make formal-journal`` and ``make formal-recovery``. The top-level bench was compiled
+with its C++ at ``-O0`` instead of ``-Os`` to shorten the build on a shared machine, which changes
+the speed of a run and not its result. On it ``tag_repair_fail``, ``tag_open_land``, ``tag_open_vp``
+and ``close_window_error`` pass, ``parity_stuck`` fails as its known-failure line says, and
+``parity_drain_wait`` fails on R29. A first ``tag_open_vp`` run stopped at the 900-second limit of
+the test-list runs at ``-O0`` and was run again without it. Not run for these rows: ``make
+top-test`` as a whole, ``retry_limit``, ``restore_restart``, ``tag_repair_top``, ``containment_ecc``
+and ``campaign_ci`` (stopped or not started for lack of time at ``-O0``), ``make campaign``, the
+other five proofs of ``make formal``, ``make coverage``, ``make mutants`` and ``make synth``.
 
 ``make pnr`` has not been run for this table.
