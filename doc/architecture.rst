@@ -74,12 +74,16 @@ Units
      - Registers the commit records, delays core 0's by the 2-cycle stagger in lockstep, compares
        the aligned records and checks each store commit against an 8-entry pending-store queue.
    * - Store journal
-     - ``srr_journal.sv``, ``srr_journal_tags.sv``, ``srr_journal_ring.sv``,
-       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``, ``srr_journal_repair.sv``,
-       ``srr_tag_selftest.sv``
+     - ``srr_journal.sv``, ``srr_journal_insert.sv``, ``srr_journal_status.sv``,
+       ``srr_journal_tags.sv``, ``srr_journal_ring.sv``, ``srr_journal_inflight.sv``,
+       ``srr_journal_bank.sv``, ``srr_journal_repair.sv``, ``srr_tag_selftest.sv``
      - 128 tag entries in flops, two data banks, the request pipeline with its two-stage match,
        the in-flight store table, ring pointers, flash validate and discard, tag check and tag
        repair, the state cross-check, the bank arbiters and the tag checker self-test.
+       ``srr_journal.sv`` holds the intake, the match stage, the epoch close and the write stage,
+       ``srr_journal_insert.sv`` the coalesce or allocate decision and the select, read and merge
+       stages, and ``srr_journal_status.sv`` the error ranking and the status toward the
+       sequencer.
    * - Load forwarding
      - ``srr_forward.sv``, ``srr_forward_select.sv``, ``srr_forward_bank.sv``,
        ``srr_forward_memory.sv``

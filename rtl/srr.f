@@ -25,8 +25,10 @@ rtl/srr_hsiao_enc.sv
 rtl/srr_journal.sv
 rtl/srr_journal_bank.sv
 rtl/srr_journal_inflight.sv
+rtl/srr_journal_insert.sv
 rtl/srr_journal_repair.sv
 rtl/srr_journal_ring.sv
+rtl/srr_journal_status.sv
 rtl/srr_journal_tags.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_mem_port.sv

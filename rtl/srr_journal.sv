@@ -51,229 +51,157 @@ module srr_journal
     output logic              [OccupancyWidth-1:0]      journal_apb_occupancy_o
 );
 
-  localparam int unsigned IndexWidth = $clog2(InflightDepth);
   localparam int unsigned Rows = JournalDepth / NumBanks;
-  localparam int unsigned SlotBits = $clog2(JournalDepth);
 
-  typedef logic [IndexWidth-1:0] inflight_index_t;
-
-  // Request held in the match stage. For a load the base fields carry the in-flight bytes, for a
-  // store the contents of the newest in-flight store to the same word.
-  typedef struct packed {
-    logic            valid;
-    logic            write;
-    logic            device;
-    logic            core;
-    logic            ring;
-    srr_word_addr_t  word_addr;
-    srr_word_t       data;
-    srr_strb_t       strb;
-    inflight_index_t entry;
-    logic            base_hit;
-    logic            base_final;
-    inflight_index_t base_entry;
-    srr_slot_t       base_slot;
-    srr_word_t       base_data;
-    srr_strb_t       base_mask;
-  } match_stage_t;
-
-  // Store past the select stage. A store that still has to read keeps its own bytes in
-  // info.data until the merge.
-  typedef struct packed {
-    logic              valid;
-    logic              ring;
-    logic              allocate;
-    logic              read;
-    inflight_index_t   entry;
-    srr_slot_t         slot;
-    srr_journal_info_t info;
-    srr_strb_t         strb;
-  } insert_stage_t;
-
-  srr_mode_e                                                      mode_q;
-  logic                                                           mode_change;
+  srr_mode_e                                                        mode_q;
+  logic                                                             mode_change;
 
   // Intake
-  logic              [         NumCores-1:0]                      core_ring;
-  logic              [         NumCores-1:0]                      eligible;
-  logic              [         NumCores-1:0]                      pick;
-  logic                                                           pick_core;
-  logic                                                           round_robin_q;
-  logic                                                           intake_accept;
-  logic                                                           intake_keep;
-  srr_mem_req_t                                                   intake_req;
-  logic                                                           intake_ring;
-  logic              [      NumContexts-1:0]                      intake_hold;
+  logic                [         NumCores-1:0]                      core_ring;
+  logic                [         NumCores-1:0]                      eligible;
+  logic                [         NumCores-1:0]                      pick;
+  logic                                                             pick_core;
+  logic                                                             round_robin_q;
+  logic                                                             intake_accept;
+  logic                                                             intake_keep;
+  srr_mem_req_t                                                     intake_req;
+  logic                                                             intake_ring;
+  logic                [      NumContexts-1:0]                      intake_hold;
 
   // Epoch close
-  logic              [      NumContexts-1:0]                      validate_request;
-  logic              [      NumContexts-1:0]                      validate_pending_q;
-  logic              [      NumContexts-1:0]                      discard_pending_q;
-  logic              [      NumContexts-1:0]                      ring_validate;
-  logic              [      NumContexts-1:0]                      ring_discard;
+  logic                [      NumContexts-1:0]                      validate_request;
+  logic                [      NumContexts-1:0]                      validate_pending_q;
+  logic                [      NumContexts-1:0]                      discard_pending_q;
+  logic                [      NumContexts-1:0]                      ring_validate;
+  logic                [      NumContexts-1:0]                      ring_discard;
 
   // Match stage
-  match_stage_t                                                   match_q;
-  logic              [     JournalDepth-1:0]                      match_vector_q;
-  logic              [     JournalDepth-1:0]                      compare_match;
-  logic                                                           match_accept;
-  logic                                                           match_drop;
-  logic                                                           match_load_move;
-  logic                                                           match_store_move;
-  logic                                                           match_store_go;
+  srr_match_stage_t                                                 match_q;
+  logic                [     JournalDepth-1:0]                      match_vector_q;
+  logic                [     JournalDepth-1:0]                      compare_match;
+  logic                                                             match_accept;
+  logic                                                             match_drop;
+  logic                                                             match_load_move;
+  logic                                                             match_store_move;
+  logic                                                             match_store_go;
 
   // In-flight table
-  logic                                                           inflight_store_hit;
-  inflight_index_t                                                inflight_store_index;
-  logic                                                           inflight_store_final;
-  srr_slot_t                                                      inflight_store_slot;
-  srr_word_t                                                      inflight_store_data;
-  srr_strb_t                                                      inflight_store_mask;
-  srr_strb_t                                                      inflight_load_lanes;
-  srr_word_t                                                      inflight_load_data;
-  inflight_index_t                                                inflight_allocate_index;
-  logic                                                           inflight_full;
-  logic                                                           inflight_read_final;
-  srr_slot_t                                                      inflight_read_slot;
-  srr_word_t                                                      inflight_read_data;
-  srr_strb_t                                                      inflight_read_mask;
-  logic              [      NumContexts-1:0]                      inflight_ring_busy;
+  logic                                                             inflight_store_hit;
+  srr_inflight_index_t                                              inflight_store_index;
+  logic                                                             inflight_store_final;
+  srr_slot_t                                                        inflight_store_slot;
+  srr_word_t                                                        inflight_store_data;
+  srr_strb_t                                                        inflight_store_mask;
+  srr_strb_t                                                        inflight_load_lanes;
+  srr_word_t                                                        inflight_load_data;
+  srr_inflight_index_t                                              inflight_allocate_index;
+  logic                                                             inflight_full;
+  logic                                                             inflight_read_final;
+  srr_slot_t                                                        inflight_read_slot;
+  srr_word_t                                                        inflight_read_data;
+  srr_strb_t                                                        inflight_read_mask;
+  logic                [      NumContexts-1:0]                      inflight_ring_busy;
 
-  // Select decision
-  logic              [     JournalDepth-1:0]                      open_vector;
-  logic                                                           open_hit;
-  srr_slot_t                                                      open_slot;
-  srr_strb_t                                                      open_mask;
-  logic                                                           base_ready;
-  srr_slot_t                                                      base_slot;
-  srr_word_t                                                      base_data;
-  srr_strb_t                                                      base_mask;
-  logic                                                           use_base;
-  logic                                                           use_open;
-  logic                                                           decide_allocate;
-  logic                                                           decide_read;
-  srr_slot_t                                                      allocate_slot;
-  logic                                                           decision_ready;
-  srr_word_t                                                      decide_data;
-  srr_strb_t                                                      decide_mask;
-  srr_slot_t                                                      decide_slot;
-  logic              [     JournalDepth-1:0]                      newer_open_set;
+  // Store decision
+  srr_slot_t                                                        open_slot;
+  srr_strb_t                                                        open_mask;
+  logic                                                             decide_allocate;
+  logic                                                             decide_read;
+  logic                                                             decision_ready;
+  srr_word_t                                                        decide_data;
+  srr_strb_t                                                        decide_mask;
+  srr_slot_t                                                        decide_slot;
+  logic                [     JournalDepth-1:0]                      newer_open_set;
 
-  // Insert pipeline
-  insert_stage_t                                                  select_q;
-  insert_stage_t                                                  read_q;
-  logic                                                           read_captured_q;
-  logic              [  JournalRamWidth-1:0]                      read_code_q;
-  insert_stage_t                                                  merge_q;
-  logic              [  JournalRamWidth-1:0]                      merge_code_q;
-  // The write stage carries no read flag or strobes forward
+  // Insert stages
+  logic                                                             select_accept;
+  srr_slot_t                                                        insert_read_slot;
+  logic                                                             write_load;
+  srr_insert_stage_t                                                write_next;
+  logic                                                             merge_finalize;
+  srr_inflight_index_t                                              merge_finalize_index;
+  srr_word_t                                                        merge_finalize_data;
+  srr_strb_t                                                        merge_finalize_mask;
+  logic                [      NumContexts-1:0]                      insert_decode_busy;
+  srr_error_t          [      NumContexts-1:0]                      merge_error;
+
+  // Write stage. It carries no read flag or strobes forward.
   // verilator lint_off UNUSEDSIGNAL
-  insert_stage_t                                                  write_q;
+  srr_insert_stage_t                                                write_q;
   // verilator lint_on UNUSEDSIGNAL
-
-  logic                                                           select_drop;
-  logic                                                           read_drop;
-  logic                                                           merge_drop;
-  logic                                                           write_drop;
-  logic                                                           read_path_free;
-  logic                                                           insert_read_request;
-  logic                                                           select_read_grant;
-  logic                                                           select_move_read;
-  logic                                                           select_move_write;
-  logic                                                           select_move;
-  logic                                                           select_accept;
-  logic                                                           read_move;
-  logic                                                           merge_move;
-  logic                                                           merge_accept;
-  logic                                                           write_grant;
-  logic                                                           write_accept;
-  logic                                                           write_land;
-
-  // Merge
-  srr_journal_info_t                                              merge_stored_info;
-  // verilator lint_off UNUSEDSIGNAL
-  srr_journal_info_t                                              merge_corrected_info;
-  logic              [JournalCheckWidth-1:0]                      merge_corrected_check;
-  // verilator lint_on UNUSEDSIGNAL
-  logic              [JournalCheckWidth-1:0]                      merge_syndrome;
-  srr_ecc_class_e                                                 merge_ecc_class;
-  srr_journal_info_t                                              merge_info;
-  logic              [  JournalRamWidth-1:0]                      read_code;
-  srr_journal_info_t                                              merge_decode_info;
-  logic              [JournalCheckWidth-1:0]                      merge_decode_check;
-  logic              [JournalCheckWidth-1:0]                      write_check;
-  logic              [  JournalRamWidth-1:0]                      write_data;
+  logic                                                             write_drop;
+  logic                                                             write_grant;
+  logic                                                             write_accept;
+  logic                                                             write_land;
+  logic                [JournalCheckWidth-1:0]                      write_check;
+  logic                [  JournalRamWidth-1:0]                      write_data;
 
   // Banks
-  logic              [         NumBanks-1:0]                      bank_insert_read_valid;
-  logic              [         NumBanks-1:0]                      bank_insert_read_grant;
-  logic              [         NumBanks-1:0]                      bank_insert_write_valid;
-  logic              [         NumBanks-1:0]                      bank_insert_write_grant;
-  logic              [         NumBanks-1:0][JournalRamWidth-1:0] bank_rdata;
-  srr_journal_code_t [         NumBanks-1:0]                      bank_read_code;
-  srr_tag_t          [         NumBanks-1:0][           Rows-1:0] bank_tags;
+  logic                [         NumBanks-1:0]                      bank_insert_read_valid;
+  logic                [         NumBanks-1:0]                      bank_insert_read_grant;
+  logic                [         NumBanks-1:0]                      bank_insert_write_valid;
+  logic                [         NumBanks-1:0]                      bank_insert_write_grant;
+  logic                [         NumBanks-1:0][JournalRamWidth-1:0] bank_rdata;
+  srr_journal_code_t   [         NumBanks-1:0]                      bank_read_code;
+  srr_tag_t            [         NumBanks-1:0][           Rows-1:0] bank_tags;
 
   // Rings and tags
-  srr_tag_t          [     JournalDepth-1:0]                      tags;
-  srr_ring_t         [      NumContexts-1:0]                      rings;
-  srr_slot_t         [      NumContexts-1:0]                      ring_allocate_position;
-  logic              [      NumContexts-1:0][ OccupancyWidth-1:0] ring_claimed;
-  logic              [      NumContexts-1:0]                      ring_space;
-  logic              [      NumContexts-1:0]                      ring_watermark;
-  logic              [      NumContexts-1:0]                      ring_pointer_error;
-  logic              [      NumContexts-1:0][                1:0] ring_reserve_count;
-  logic              [      NumContexts-1:0]                      ring_allocate;
-  logic              [      NumContexts-1:0]                      ring_coalesce;
-  logic              [      NumContexts-1:0]                      ring_coalesce_q;
-  logic              [      NumContexts-1:0]                      ring_land;
-  logic              [   OccupancyWidth-1:0]                      watermark_threshold;
-  logic              [      NumContexts-1:0]                      tag_check_open_error;
-  logic              [      NumContexts-1:0]                      tag_check_error;
-  logic              [      NumContexts-1:0]                      tag_check_validated_error;
-  srr_word_addr_t    [      NumContexts-1:0]                      tag_check_word_addr;
-  logic              [      NumContexts-1:0]                      state_error;
-  logic              [      NumContexts-1:0]                      state_error_q;
+  srr_tag_t            [     JournalDepth-1:0]                      tags;
+  srr_ring_t           [      NumContexts-1:0]                      rings;
+  srr_slot_t           [      NumContexts-1:0]                      ring_allocate_position;
+  logic                [      NumContexts-1:0][ OccupancyWidth-1:0] ring_claimed;
+  logic                [      NumContexts-1:0]                      ring_space;
+  logic                [      NumContexts-1:0]                      ring_watermark;
+  logic                [      NumContexts-1:0]                      ring_pointer_error;
+  logic                [      NumContexts-1:0][                1:0] ring_reserve_count;
+  logic                [      NumContexts-1:0]                      ring_allocate;
+  logic                [      NumContexts-1:0]                      ring_coalesce;
+  logic                [      NumContexts-1:0]                      ring_coalesce_q;
+  logic                [      NumContexts-1:0]                      ring_land;
+  logic                [   OccupancyWidth-1:0]                      watermark_threshold;
+  logic                [      NumContexts-1:0]                      tag_check_open_error;
+  logic                [      NumContexts-1:0]                      tag_check_error;
+  logic                [      NumContexts-1:0]                      tag_check_validated_error;
+  srr_word_addr_t      [      NumContexts-1:0]                      tag_check_word_addr;
+  logic                [      NumContexts-1:0]                      state_error;
 
   // Tag repair
-  logic              [     JournalDepth-1:0]                      repair_candidate;
-  logic              [         NumBanks-1:0]                      repair_read_valid;
-  srr_slot_t                                                      repair_read_slot;
-  logic              [         NumBanks-1:0]                      repair_read_grant;
-  logic                                                           repair_write_valid;
-  srr_slot_t                                                      repair_write_slot;
-  srr_word_addr_t                                                 repair_write_word_addr;
-  srr_strb_t                                                      repair_write_mask;
-  logic                                                           repair_write_device;
-  logic              [      NumContexts-1:0]                      repair_busy;
-  logic              [      NumContexts-1:0]                      repair_failed;
-  logic                                                           repair_report_valid;
-  logic                                                           repair_report_ring;
-  srr_error_t                                                     repair_report;
-  logic                                                           repair_report_taken;
-  logic              [      NumContexts-1:0]                      tags_unsettled;
-  logic                                                           lookup_hold;
+  logic                [     JournalDepth-1:0]                      repair_candidate;
+  logic                [         NumBanks-1:0]                      repair_read_valid;
+  srr_slot_t                                                        repair_read_slot;
+  logic                [         NumBanks-1:0]                      repair_read_grant;
+  logic                                                             repair_write_valid;
+  srr_slot_t                                                        repair_write_slot;
+  srr_word_addr_t                                                   repair_write_word_addr;
+  srr_strb_t                                                        repair_write_mask;
+  logic                                                             repair_write_device;
+  logic                [      NumContexts-1:0]                      repair_busy;
+  logic                [      NumContexts-1:0]                      repair_failed;
+  logic                                                             repair_report_valid;
+  logic                                                             repair_report_ring;
+  srr_error_t                                                       repair_report;
+  logic                                                             repair_report_taken;
+  logic                [      NumContexts-1:0]                      tags_unsettled;
+  logic                                                             lookup_hold;
 
-  // Errors and status
-  srr_error_t        [      NumContexts-1:0]                      error_q;
-  srr_error_t        [      NumContexts-1:0]                      error_d;
-  logic                                                           error_masked;
+  // Errors
+  srr_error_t          [      NumContexts-1:0]                      error_q;
 
   // Tag checker self-test
-  logic                                                           tag_selftest_busy;
-  logic                                                           tag_selftest_write;
-  logic                                                           tag_selftest_clear;
-  srr_slot_t                                                      tag_selftest_slot;
-  srr_word_addr_t                                                 tag_selftest_word_addr;
-  srr_strb_t                                                      tag_selftest_mask;
-  logic                                                           tag_selftest_device;
-  logic              [    TagCheckWidth-1:0]                      tag_selftest_check_flip;
-  logic                                                           tags_land_valid;
-  logic                                                           tags_land_allocate;
-  srr_slot_t                                                      tags_land_slot;
-  srr_word_addr_t                                                 tags_land_word_addr;
-  srr_strb_t                                                      tags_land_mask;
-  logic                                                           tags_land_device;
-  logic              [   OccupancyWidth-1:0]                      occupancy_q;
+  logic                                                             tag_selftest_busy;
+  logic                                                             tag_selftest_write;
+  logic                                                             tag_selftest_clear;
+  srr_slot_t                                                        tag_selftest_slot;
+  srr_word_addr_t                                                   tag_selftest_word_addr;
+  srr_strb_t                                                        tag_selftest_mask;
+  logic                                                             tag_selftest_device;
+  logic                [    TagCheckWidth-1:0]                      tag_selftest_check_flip;
+  logic                                                             tags_land_valid;
+  logic                                                             tags_land_allocate;
+  srr_slot_t                                                        tags_land_slot;
+  srr_word_addr_t                                                   tags_land_word_addr;
+  srr_strb_t                                                        tags_land_mask;
+  logic                                                             tags_land_device;
 
   // Follow the mode. The rings restart at position zero after a change, which the drain
   // handshake makes only with the journal empty.
@@ -448,10 +376,10 @@ module srr_journal
       .decide_final_i      (!decide_read),
       .decide_data_i       (decide_data),
       .decide_mask_i       (decide_mask),
-      .finalize_i          (merge_move && !merge_drop),
-      .finalize_index_i    (merge_q.entry),
-      .finalize_data_i     (merge_info.data),
-      .finalize_mask_i     (merge_info.mask),
+      .finalize_i          (merge_finalize),
+      .finalize_index_i    (merge_finalize_index),
+      .finalize_data_i     (merge_finalize_data),
+      .finalize_mask_i     (merge_finalize_mask),
       .release_i           (write_land),
       .release_index_i     (write_q.entry),
       .discard_i           (ring_discard),
@@ -523,219 +451,62 @@ module srr_journal
   // Let forwarding class reads granted in the close as validated
   assign journal_forward_closing_o = validate_pending_q;
 
-  // Select the open entry of a store
-  assign open_vector = match_vector_q & ~get_validated(tags) & get_written(tags);
-
-  // Encode with one OR tree per output bit
-  for (genvar bit_index = 0; bit_index < SlotWidth; bit_index++) begin : g_open_slot
-    logic [JournalDepth-1:0] slot_has_bit;
-    for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_slot
-      assign slot_has_bit[slot] = 1'((slot >> bit_index) % 2);
-    end
-    assign open_slot[bit_index] = |(open_vector & slot_has_bit);
-  end
-
-  for (genvar lane = 0; lane < StrbWidth; lane++) begin : g_open_mask
-    logic [JournalDepth-1:0] lane_written;
-    for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_slot
-      assign lane_written[slot] = tags[slot].mask[lane];
-    end
-    assign open_mask[lane] = |(open_vector & lane_written);
-  end
-
-  assign open_hit = |open_vector;
-
-  // Take the base from the newest in-flight store once its merge is final
-  assign base_ready = match_q.base_final || inflight_read_final;
-  assign base_slot = match_q.base_final ? match_q.base_slot : inflight_read_slot;
-  assign base_data = match_q.base_final ? match_q.base_data : inflight_read_data;
-  assign base_mask = match_q.base_final ? match_q.base_mask : inflight_read_mask;
-
-  // Decide between coalescing and allocation
-  assign use_base = !match_q.device && match_q.base_hit;
-  assign use_open = !match_q.device && !match_q.base_hit && open_hit;
-  assign decide_allocate = !use_base && !use_open;
-  assign decide_read = use_open && (|(open_mask & ~match_q.strb));
-  assign allocate_slot = srr_ring_slot(mode_q, match_q.ring, ring_allocate_position[match_q.ring]);
-
-  always_comb begin
-    if (decide_allocate) begin
-      decision_ready = !forward_journal_slot_hold_i[allocate_slot[SlotBits-1:0]];
-    end else if (use_base) begin
-      decision_ready = base_ready;
-    end else begin
-      decision_ready = 1'b1;
-    end
-  end
-
-  // Merge the store bytes over the base
-  always_comb begin
-    for (int lane = 0; lane < int'(StrbWidth); lane++) begin
-      if (match_q.strb[lane]) begin
-        decide_data[lane*8+:8] = match_q.data[lane*8+:8];
-      end else if (use_base) begin
-        decide_data[lane*8+:8] = base_data[lane*8+:8];
-      end else begin
-        decide_data[lane*8+:8] = '0;
-      end
-    end
-
-    if (use_base) begin
-      decide_mask = base_mask | match_q.strb;
-    end else begin
-      decide_mask = match_q.strb;
-    end
-
-    if (decide_allocate) begin
-      decide_slot = allocate_slot;
-    end else if (use_base) begin
-      decide_slot = base_slot;
-    end else begin
-      decide_slot = open_slot;
-    end
-  end
-
-  // Mark validated entries of the word that a new open entry will follow
-  assign newer_open_set = (match_store_go && decide_allocate) ? (match_vector_q & get_validated(
-      tags
-  ) & get_written(
-      tags
-  )) : '0;
-
-  // Drop stores of a discarded ring at every stage
-  assign select_drop = select_q.valid && ring_discard[select_q.ring];
-  assign read_drop = read_q.valid && ring_discard[read_q.ring];
-  assign merge_drop = merge_q.valid && ring_discard[merge_q.ring];
-  assign write_drop = write_q.valid && ring_discard[write_q.ring];
-
-  // Advance the insert pipeline. A read is requested only when the read stage is sure to move
-  // on, so that the macro output never needs a second holding register.
-  assign write_grant = bank_insert_write_grant[write_q.slot[0]];
-  assign write_land = write_q.valid && write_grant;
-  assign write_accept = !write_q.valid || write_grant;
-  assign merge_move = merge_q.valid && write_accept;
-  assign merge_accept = !merge_q.valid || merge_move;
-  assign read_move = read_q.valid && merge_accept;
-  assign read_path_free = !read_q.valid || !merge_q.valid;
-  assign insert_read_request = select_q.valid && select_q.read && read_path_free;
-  assign select_read_grant = bank_insert_read_grant[select_q.slot[0]];
-  assign select_move_read = insert_read_request && select_read_grant;
-  assign select_move_write = select_q.valid && !select_q.read && write_accept && !merge_q.valid;
-  assign select_move = select_move_read || select_move_write;
-  assign select_accept = !select_q.valid || select_move;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      select_q <= '0;
-    end else if (match_store_go) begin
-      select_q.valid <= 1'b1;
-      select_q.ring <= match_q.ring;
-      select_q.allocate <= decide_allocate;
-      select_q.read <= decide_read;
-      select_q.entry <= match_q.entry;
-      select_q.slot <= decide_slot;
-      select_q.info.word_addr <= match_q.word_addr;
-      select_q.info.mask <= decide_read ? open_mask : decide_mask;
-      select_q.info.device <= match_q.device;
-      select_q.info.data <= decide_read ? match_q.data : decide_data;
-      select_q.strb <= match_q.strb;
-    end else if (select_move || select_drop) begin
-      select_q.valid <= 1'b0;
-    end
-  end
-
-  // Hold the read word if the merge stage is still busy after the read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= '0;
-      read_captured_q <= 1'b0;
-    end else if (select_move_read && !select_drop) begin
-      read_q <= select_q;
-      read_captured_q <= 1'b0;
-    end else if (read_move || read_drop) begin
-      read_q.valid <= 1'b0;
-      read_captured_q <= 1'b0;
-    end else if (read_q.valid && !read_captured_q) begin
-      read_captured_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_q.valid && !read_captured_q && !read_move) begin
-      read_code_q <= bank_rdata[read_q.slot[0]];
-    end
-  end
-
-  assign read_code = read_captured_q ? read_code_q : bank_rdata[read_q.slot[0]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_q <= '0;
-    end else if (read_move && !read_drop) begin
-      merge_q <= read_q;
-    end else if (merge_move || merge_drop) begin
-      merge_q.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_move) begin
-      merge_code_q <= read_code;
-    end
-  end
-
-  // Decode the old word and merge the store bytes
-  assign merge_stored_info = '{
-          word_addr: merge_q.info.word_addr,
-          mask: merge_q.info.mask,
-          device: merge_q.info.device,
-          data: merge_code_q[JournalRamWidth-1-:DataWidth]
-      };
-
-  // Take the self-test word on the registered side, since the tag fields come from the stage
-  // register and not from the macro
-  assign merge_decode_info = apb_journal_selftest_i.enable ? apb_journal_selftest_i.code.info :
-      merge_stored_info;
-  assign merge_decode_check = apb_journal_selftest_i.enable ? apb_journal_selftest_i.code.check :
-      merge_code_q[JournalCheckWidth-1:0];
-
-  srr_hsiao_dec #(
-      .InfoWidth (JournalInfoWidth),
-      .CheckWidth(JournalCheckWidth)
-  ) u_merge_dec (
-      .info_i     (merge_decode_info),
-      .check_i    (merge_decode_check),
-      .info_o     (merge_corrected_info),
-      .check_o    (merge_corrected_check),
-      .syndrome_o (merge_syndrome),
-      .ecc_class_o(merge_ecc_class)
+  // Decide each store and run the select, read and merge stages
+  srr_journal_insert #(
+      .JournalDepth(JournalDepth)
+  ) u_insert (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .mode_i               (mode_q),
+      .match_i              (match_q),
+      .match_vector_i       (match_vector_q),
+      .match_go_i           (match_store_go),
+      .tags_i               (tags),
+      .inflight_read_final_i(inflight_read_final),
+      .inflight_read_slot_i (inflight_read_slot),
+      .inflight_read_data_i (inflight_read_data),
+      .inflight_read_mask_i (inflight_read_mask),
+      .allocate_position_i  (ring_allocate_position),
+      .slot_hold_i          (forward_journal_slot_hold_i),
+      .open_slot_o          (open_slot),
+      .open_mask_o          (open_mask),
+      .decision_ready_o     (decision_ready),
+      .decide_allocate_o    (decide_allocate),
+      .decide_read_o        (decide_read),
+      .decide_slot_o        (decide_slot),
+      .decide_data_o        (decide_data),
+      .decide_mask_o        (decide_mask),
+      .newer_open_set_o     (newer_open_set),
+      .select_accept_o      (select_accept),
+      .discard_i            (ring_discard),
+      .read_valid_o         (bank_insert_read_valid),
+      .read_slot_o          (insert_read_slot),
+      .read_grant_i         (bank_insert_read_grant),
+      .ram_rdata_i          (bank_rdata),
+      .write_accept_i       (write_accept),
+      .write_load_o         (write_load),
+      .write_next_o         (write_next),
+      .finalize_o           (merge_finalize),
+      .finalize_index_o     (merge_finalize_index),
+      .finalize_data_o      (merge_finalize_data),
+      .finalize_mask_o      (merge_finalize_mask),
+      .decode_busy_o        (insert_decode_busy),
+      .merge_error_o        (merge_error),
+      .selftest_i           (apb_journal_selftest_i),
+      .selftest_merge_o     (journal_apb_selftest_merge_o)
   );
 
-  assign journal_apb_selftest_merge_o = '{
-          ecc_class: merge_ecc_class,
-          data_match: merge_corrected_info == apb_journal_selftest_i.pattern,
-          syndrome: merge_syndrome
-      };
+  // Load the write stage from the merge or the select stage
+  assign write_drop   = write_q.valid && ring_discard[write_q.ring];
+  assign write_grant  = bank_insert_write_grant[write_q.slot[0]];
+  assign write_land   = write_q.valid && write_grant;
+  assign write_accept = !write_q.valid || write_grant;
 
-  always_comb begin
-    merge_info = merge_q.info;
-    merge_info.mask = merge_corrected_info.mask | merge_q.strb;
-    for (int lane = 0; lane < int'(StrbWidth); lane++) begin
-      if (!merge_q.strb[lane]) begin
-        merge_info.data[lane*8+:8] = merge_corrected_info.data[lane*8+:8];
-      end
-    end
-  end
-
-  // Load the write stage, the merge stage first since it is older
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= '0;
-    end else if (merge_move && !merge_drop) begin
-      write_q <= merge_q;
-      write_q.info <= merge_info;
-    end else if (select_move_write && !select_drop) begin
-      write_q <= select_q;
+    end else if (write_load) begin
+      write_q <= write_next;
     end else if (write_grant || write_drop) begin
       write_q.valid <= 1'b0;
     end
@@ -754,7 +525,6 @@ module srr_journal
 
   // Connect the banks
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign bank_insert_read_valid[bank]  = insert_read_request && (select_q.slot[0] == 1'(bank));
     assign bank_insert_write_valid[bank] = write_q.valid && (write_q.slot[0] == 1'(bank));
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -773,7 +543,7 @@ module srr_journal
         .drain_read_slot_i        (drain_journal_read_slot_i[bank]),
         .drain_read_grant_o       (journal_drain_read_grant_o[bank]),
         .insert_read_valid_i      (bank_insert_read_valid[bank]),
-        .insert_read_slot_i       (select_q.slot),
+        .insert_read_slot_i       (insert_read_slot),
         .insert_read_grant_o      (bank_insert_read_grant[bank]),
         .insert_write_valid_i     (bank_insert_write_valid[bank]),
         .insert_write_slot_i      (write_q.slot),
@@ -886,100 +656,43 @@ module srr_journal
     );
   end
 
-  // Register the state cross-check before ranking it, since the range compare over every entry
-  // fills most of a cycle. A state error escalates, so the extra cycle costs nothing. Self-test
-  // tags are written outside the ring pointers, so their mismatch is dropped.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_error_q <= '0;
-    end else begin
-      state_error_q <= (state_error & ~{NumContexts{tag_selftest_busy}}) | ring_pointer_error;
-    end
-  end
+  // Rank the errors and report the status of each context
+  srr_journal_status u_status (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .state_error_i        (state_error),
+      .pointer_error_i      (ring_pointer_error),
+      .tag_selftest_busy_i  (tag_selftest_busy),
+      .selftest_enable_i    (apb_journal_selftest_i.enable),
+      .repair_report_valid_i(repair_report_valid),
+      .repair_report_ring_i (repair_report_ring),
+      .repair_report_i      (repair_report),
+      .repair_report_taken_o(repair_report_taken),
+      .merge_error_i        (merge_error),
+      .tag_open_error_i     (tag_check_open_error),
+      .tag_word_addr_i      (tag_check_word_addr),
+      .rings_i              (rings),
+      .claimed_i            (ring_claimed),
+      .space_i              (ring_space),
+      .watermark_i          (ring_watermark),
+      .inflight_busy_i      (inflight_ring_busy),
+      .validate_pending_i   (validate_pending_q),
+      .insert_decode_busy_i (insert_decode_busy),
+      .match_valid_i        (match_q.valid),
+      .match_write_i        (match_q.write),
+      .match_ring_i         (match_q.ring),
+      .core_ring_i          (core_ring),
+      .error_o              (error_q),
+      .store_space_o        (journal_port_store_space_o),
+      .insert_idle_o        (journal_seq_insert_idle_o),
+      .decode_busy_o        (journal_seq_decode_busy_o),
+      .watermark_o          (journal_seq_watermark_o),
+      .empty_o              (journal_seq_empty_o),
+      .seq_error_o          (journal_seq_error_o),
+      .occupancy_o          (journal_apb_occupancy_o)
+  );
 
-  // Rank the errors of each ring, state errors first. A repair outcome waits until it is
-  // ranked first, and a corrected one comes last because it only logs.
-  always_comb begin
-    repair_report_taken = 1'b0;
-    for (int ring = 0; ring < int'(NumContexts); ring++) begin
-      error_d[ring] = '0;
-      error_d[ring].cause = ERR_NONE;
-      if (state_error_q[ring]) begin
-        error_d[ring].valid = 1'b1;
-        error_d[ring].cause = ERR_JOURNAL_STATE;
-        error_d[ring].validated = 1'b1;
-      end else if (repair_report_valid && (repair_report_ring == 1'(ring)) &&
-                   repair_report.uncorrectable) begin
-        error_d[ring] = repair_report;
-        repair_report_taken = 1'b1;
-      end else if (merge_move && !merge_drop && (merge_q.ring == 1'(ring)) &&
-                   (merge_ecc_class != ECC_CLEAN) && !apb_journal_selftest_i.enable) begin
-        error_d[ring].valid = 1'b1;
-        error_d[ring].cause = (merge_ecc_class == ECC_CORRECTED) ? ERR_JOURNAL_SINGLE :
-            ERR_JOURNAL_DOUBLE;
-        error_d[ring].addr = {merge_q.info.word_addr, 2'b00};
-        error_d[ring].syndrome = merge_syndrome;
-      end else if (tag_check_open_error[ring]) begin
-        error_d[ring].valid = 1'b1;
-        error_d[ring].cause = ERR_TAG_PARITY;
-        error_d[ring].addr  = {tag_check_word_addr[ring], 2'b00};
-      end else if (repair_report_valid && (repair_report_ring == 1'(ring))) begin
-        error_d[ring] = repair_report;
-        repair_report_taken = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= '0;
-      occupancy_q <= '0;
-    end else begin
-      error_q <= error_d;
-      occupancy_q <= rings[0].count + rings[1].count;
-    end
-  end
-
-  // Report status per context
-  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_status
-    assign journal_seq_insert_idle_o[ring] = !(match_q.valid && match_q.write &&
-        (match_q.ring == 1'(ring)));
-
-    // Count an open tag that fails its check as a busy decode. Its report is registered, and a
-    // VP in the cycle of the upset would validate the flipped entry before the rollback. The tag
-    // array classes entries as closing from the pending validate alone, not from the VP, so this
-    // term does not depend on the VP it holds off.
-    assign journal_seq_decode_busy_o[ring] =
-        (select_q.valid && select_q.read && (select_q.ring == 1'(ring))) ||
-        (read_q.valid && (read_q.ring == 1'(ring))) ||
-        (merge_q.valid && (merge_q.ring == 1'(ring))) || tag_check_open_error[ring];
-    assign journal_seq_empty_o[ring] = (ring_claimed[ring] == '0) && !inflight_ring_busy[ring] &&
-        !validate_pending_q[ring] && !(match_q.valid && (match_q.ring == 1'(ring)));
-    assign journal_seq_watermark_o[ring] = ring_watermark[ring];
-  end
-
-  for (genvar core = 0; core < NumCores; core++) begin : g_space
-    assign journal_port_store_space_o[core] = ring_space[core_ring[core]];
-  end
-
-  assign journal_tags_o = tags;
+  assign journal_tags_o  = tags;
   assign journal_rings_o = rings;
-  // Keep every journal report from the sequencer while the checkers are in self-test
-  assign error_masked = apb_journal_selftest_i.enable || tag_selftest_busy;
-  assign journal_seq_error_o = error_masked ? '0 : error_q;
-  assign journal_apb_occupancy_o = occupancy_q;
-
-  // Gather one flag of every tag
-  function automatic logic [JournalDepth-1:0] get_written(srr_tag_t [JournalDepth-1:0] entries);
-    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
-      get_written[slot] = entries[slot].written;
-    end
-  endfunction
-
-  function automatic logic [JournalDepth-1:0] get_validated(srr_tag_t [JournalDepth-1:0] entries);
-    for (int slot = 0; slot < int'(JournalDepth); slot++) begin
-      get_validated[slot] = entries[slot].validated;
-    end
-  endfunction
 
 endmodule

@@ -414,6 +414,42 @@ package srr_pkg;
     logic                      busy;
   } srr_tag_status_t;
 
+  // Index of the journal's in-flight store table
+  typedef logic [$clog2(InflightDepth)-1:0] srr_inflight_index_t;
+
+  // Request held in the journal's match stage. For a load the base fields carry the in-flight
+  // bytes, for a store the contents of the newest in-flight store to the same word.
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic                device;
+    logic                core;
+    logic                ring;
+    srr_word_addr_t      word_addr;
+    srr_word_t           data;
+    srr_strb_t           strb;
+    srr_inflight_index_t entry;
+    logic                base_hit;
+    logic                base_final;
+    srr_inflight_index_t base_entry;
+    srr_slot_t           base_slot;
+    srr_word_t           base_data;
+    srr_strb_t           base_mask;
+  } srr_match_stage_t;
+
+  // Store past the journal's select stage. A store that still has to read keeps its own bytes
+  // in info.data until the merge.
+  typedef struct packed {
+    logic                valid;
+    logic                ring;
+    logic                allocate;
+    logic                read;
+    srr_inflight_index_t entry;
+    srr_slot_t           slot;
+    srr_journal_info_t   info;
+    srr_strb_t           strb;
+  } srr_insert_stage_t;
+
   // Ring position to journal slot: lockstep uses every slot in order,
   // split gives ring p the slots of bank p
   function automatic srr_slot_t srr_ring_slot(srr_mode_e mode, logic ring, srr_slot_t position);

@@ -230,14 +230,14 @@ module srr_journal_formal
         owners[ring][tags[slot].word_addr[0]] += 1'b1;
       end
     end
-    if (u_journal.select_q.valid && u_journal.select_q.allocate) begin
-      owners[u_journal.select_q.ring][u_journal.select_q.info.word_addr[0]] += 1'b1;
+    if (u_journal.u_insert.select_q.valid && u_journal.u_insert.select_q.allocate) begin
+      owners[u_journal.u_insert.select_q.ring][u_journal.u_insert.select_q.info.word_addr[0]] += 1'b1;
     end
-    if (u_journal.read_q.valid && u_journal.read_q.allocate) begin
-      owners[u_journal.read_q.ring][u_journal.read_q.info.word_addr[0]] += 1'b1;
+    if (u_journal.u_insert.read_q.valid && u_journal.u_insert.read_q.allocate) begin
+      owners[u_journal.u_insert.read_q.ring][u_journal.u_insert.read_q.info.word_addr[0]] += 1'b1;
     end
-    if (u_journal.merge_q.valid && u_journal.merge_q.allocate) begin
-      owners[u_journal.merge_q.ring][u_journal.merge_q.info.word_addr[0]] += 1'b1;
+    if (u_journal.u_insert.merge_q.valid && u_journal.u_insert.merge_q.allocate) begin
+      owners[u_journal.u_insert.merge_q.ring][u_journal.u_insert.merge_q.info.word_addr[0]] += 1'b1;
     end
     if (u_journal.write_q.valid && u_journal.write_q.allocate) begin
       owners[u_journal.write_q.ring][u_journal.write_q.info.word_addr[0]] += 1'b1;
@@ -258,9 +258,10 @@ module srr_journal_formal
   // Reach the meetings the proof is about
   `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni,
              open_entries[0][0] == 1 && tags[0].validated && tags[0].word_addr[0] == 1'b0)
-  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni, u_journal.match_store_go && u_journal.use_open)
+  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni,
+             u_journal.match_store_go && u_journal.u_insert.use_open)
   `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
-             u_journal.match_store_go && u_journal.use_base)
+             u_journal.match_store_go && u_journal.u_insert.use_base)
   `SRR_REACH(journal_discard_behind_close, clk_i, rst_ni, u_journal.discard_pending_q != '0)
 
 endmodule

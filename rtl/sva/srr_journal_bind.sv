@@ -44,7 +44,7 @@ bind srr_journal srr_journal_checker #(
     .match_store_go                   (match_store_go),
     .decide_allocate                  (decide_allocate),
     .decide_coalesce                  (!decide_allocate),
-    .allocate_slot                    (allocate_slot),
+    .allocate_slot                    (u_insert.allocate_slot),
     .write_land                       (write_land),
     .write_allocate                   (write_q.allocate),
     .write_ring                       (write_q.ring),

@@ -1080,19 +1080,19 @@ module srr_journal_tb;
 
   // Count the pipeline situations the random traffic reached
   task automatic sample_coverage();
-    if (dut.match_q.valid && dut.match_q.write && dut.use_base && !dut.base_ready) begin
+    if (dut.match_q.valid && dut.match_q.write && dut.u_insert.use_base && !dut.u_insert.base_ready) begin
       cover_wait_final++;
     end
-    if (dut.match_store_go && dut.use_base) begin
+    if (dut.match_store_go && dut.u_insert.use_base) begin
       cover_base_used++;
     end
-    if (dut.read_q.valid && !dut.read_move) begin
+    if (dut.u_insert.read_q.valid && !dut.u_insert.read_move) begin
       cover_read_captured++;
     end
     if (dut.match_q.valid && dut.match_q.write && dut.decide_allocate && !dut.decision_ready) begin
       cover_hold_block++;
     end
-    if (dut.select_move_write && dut.read_q.valid) begin
+    if (dut.u_insert.select_move_write && dut.u_insert.read_q.valid) begin
       cover_bypass++;
     end
     if (dut.inflight_full && (port_valid & ~port_ready) != '0) begin

@@ -5,8 +5,10 @@ rtl/srr_hsiao_dec.sv
 rtl/srr_ram_1p.sv
 rtl/srr_clock_gate.sv
 rtl/srr_journal_ring.sv
+rtl/srr_journal_status.sv
 rtl/srr_journal_tags.sv
 rtl/srr_journal_inflight.sv
+rtl/srr_journal_insert.sv
 rtl/srr_journal_bank.sv
 rtl/srr_journal_repair.sv
 rtl/srr_tag_selftest.sv
