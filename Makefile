@@ -117,7 +117,7 @@ $(FAULT_VENV)/kyupy-$(KYUPY_VERSION):
 FAULT_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_dec.sv rtl/srr_commit_compare.sv \
              rtl/srr_request_compare.sv dv/fault/srr_fault_checkers.sv
 FAULT_TAG_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_enc.sv \
-                 dv/fault/srr_fault_tag_checks.sv
+                 rtl/srr_journal_tag_reduce.sv dv/fault/srr_fault_tag_checks.sv
 
 selftest-coverage: fault-tools
 	@mkdir -p $(BUILD)/fault

@@ -29,6 +29,7 @@ rtl/srr_journal_insert.sv
 rtl/srr_journal_repair.sv
 rtl/srr_journal_ring.sv
 rtl/srr_journal_status.sv
+rtl/srr_journal_tag_reduce.sv
 rtl/srr_journal_tags.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_mem_port.sv

@@ -70,10 +70,7 @@ module srr_journal_tags
   logic           [ JournalDepth-1:0]                    slot_occupied;
   logic           [ JournalDepth-1:0]                    slot_validated;
 
-  logic           [     NumBanks-1:0]                    bank_check_open;
-  logic           [     NumBanks-1:0]                    bank_check_any;
   logic           [     NumBanks-1:0]                    bank_state_error;
-  srr_word_addr_t [     NumBanks-1:0]                    bank_check_word_addr;
 
   // Share one field write between the insert landing and the tag repair, which never write
   // in the same cycle
@@ -280,50 +277,32 @@ module srr_journal_tags
   // Check written and validated against the pointer ranges
   assign state_mismatch = (written_q ^ slot_occupied) | (validated_q ^ slot_validated);
 
-  // Reduce the checks per bank with OR trees, then give each ring the banks it owns. Several
-  // failing entries OR their addresses together, while one upset names its entry. An unvalidated
-  // entry of a closing ring belongs to the closing epoch, so its error is not reported as open.
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_reduce
-    logic [Rows-1:0] bank_check_error;
-    logic [Rows-1:0] bank_validated;
+  // Reduce the tag checks per ring
+  srr_journal_tag_reduce #(
+      .JournalDepth(JournalDepth)
+  ) u_reduce (
+      .mode_i                 (mode_i),
+      .check_error_i          (check_error),
+      .validated_i            (validated_q),
+      .word_addr_i            (word_addr_q),
+      .closing_i              (closing_i),
+      .check_open_error_o     (check_open_error_o),
+      .check_any_entry_error_o(check_any_entry_error_o),
+      .check_word_addr_o      (check_word_addr_o)
+  );
+
+  // Reduce the state mismatches per bank, then per ring
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_state_reduce
     logic [Rows-1:0] bank_state_mismatch;
-    logic            bank_closing;
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
-      assign bank_check_error[row] = check_error[row*NumBanks+bank];
-      assign bank_validated[row] = validated_q[row*NumBanks+bank];
       assign bank_state_mismatch[row] = state_mismatch[row*NumBanks+bank];
     end
 
-    assign bank_closing = (mode_i == MODE_SPLIT) ? closing_i[bank] : closing_i[0];
-    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated) && !bank_closing;
-    assign bank_check_any[bank] = |bank_check_error;
     assign bank_state_error[bank] = |bank_state_mismatch;
-
-    for (genvar bit_index = 0; bit_index < WordAddrWidth; bit_index++) begin : g_address
-      logic [Rows-1:0] address_bit;
-      for (genvar row = 0; row < Rows; row++) begin : g_row
-        assign address_bit[row] = word_addr_q[row*NumBanks+bank][bit_index];
-      end
-      assign bank_check_word_addr[bank][bit_index] = |(bank_check_error & address_bit);
-    end
   end
 
-  // Lockstep ring 0 owns both banks, split ring r owns bank r
-  always_comb begin
-    if (mode_i == MODE_SPLIT) begin
-      check_open_error_o = bank_check_open;
-      check_any_entry_error_o = bank_check_any;
-      check_word_addr_o = bank_check_word_addr;
-      state_error_o = bank_state_error;
-    end else begin
-      check_open_error_o = {1'b0, |bank_check_open};
-      check_any_entry_error_o = {1'b0, |bank_check_any};
-      check_word_addr_o[0] = bank_check_word_addr[0] | bank_check_word_addr[1];
-      check_word_addr_o[1] = '0;
-      state_error_o = {1'b0, |bank_state_error};
-    end
-  end
+  assign state_error_o = (mode_i == MODE_SPLIT) ? bank_state_error : {1'b0, |bank_state_error};
 
   // Present the live tags
   for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_tags

@@ -24,8 +24,8 @@ fifo: read_slang -D FORMAL -I . srr_formal_defs.svh srr_core_port_fifo.sv srr_fo
 skid: read_slang -D FORMAL -I . srr_formal_defs.svh srr_mem_port_skid.sv srr_formal_tracker.sv srr_skid_formal.sv --top srr_skid_formal
 pending: read_slang -D FORMAL -I . srr_pkg.sv srr_commit_pending_queue.sv srr_formal_tracker.sv srr_pending_formal.sv --top srr_pending_formal
 ring: read_slang -D FORMAL -I . srr_pkg.sv srr_journal_ring.sv srr_ring_formal.sv --top srr_ring_formal
-journal: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_insert.sv srr_journal_status.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
-drain: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_insert.sv srr_journal_status.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_drain_lane.sv srr_drain.sv srr_drain_formal.sv --top srr_drain_formal
+journal: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tag_reduce.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_insert.sv srr_journal_status.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
+drain: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p.sv srr_journal_tag_reduce.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_insert.sv srr_journal_status.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_drain_lane.sv srr_drain.sv srr_drain_formal.sv --top srr_drain_formal
 recovery: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc.sv srr_hsiao_dec.sv srr_sequencer_error_merge.sv srr_sequencer_context.sv srr_sequencer.sv srr_checkpoint_stream.sv srr_checkpoint_file_formal.sv srr_checkpoint.sv srr_recovery_formal.sv --top srr_recovery_formal
 fifo: prep -top srr_fifo_formal
 skid: prep -top srr_skid_formal
@@ -62,6 +62,7 @@ journal_rtl: srr_hsiao_enc_formal.sv
 journal_rtl: srr_hsiao_dec_formal.sv
 journal_rtl: srr_clock_gate_formal.sv
 journal_rtl: srr_journal_repair_formal.sv
+journal_rtl: ../../rtl/srr_journal_tag_reduce.sv
 journal_rtl: ../../rtl/srr_journal_tags.sv
 journal_rtl: ../../rtl/srr_journal_ring.sv
 journal_rtl: ../../rtl/srr_journal_inflight.sv

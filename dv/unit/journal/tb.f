@@ -6,6 +6,7 @@ rtl/srr_ram_1p.sv
 rtl/srr_clock_gate.sv
 rtl/srr_journal_ring.sv
 rtl/srr_journal_status.sv
+rtl/srr_journal_tag_reduce.sv
 rtl/srr_journal_tags.sv
 rtl/srr_journal_inflight.sv
 rtl/srr_journal_insert.sv
