@@ -560,16 +560,17 @@ them is classed as validated, also before their validated bits are set. No per-e
 needed for this. From the VP until the close no store of the next epoch reaches the ring,
 because the VP needs the context's port queues and the match stage free of stores, and the intake
 then holds the ring's stores while the validate is pending. Every written entry of the ring
-without its validated bit therefore belongs to the closing epoch, and a per-ring closing bit (the
-VP pulse ORed with the pending validate) qualifies the entries of the ring:
+without its validated bit therefore belongs to the closing epoch. The pending validate of the ring
+is its closing bit. The journal maps it onto the banks that the ring owns (both banks in lockstep,
+bank r for split ring r) and hands the tag array and forwarding one closing bit per bank:
 
 * The tag array classes a check error of such an entry as validated. It raises no report in
   open data, holds the ring's requests and makes the entry a repair candidate (see `Tag repair`_).
-  The VP pulse is part of the bit because a check in the VP cycle is reported one cycle later,
-  when the entry already belongs to the closing epoch.
+  The VP pulse is not needed in the bit, because an open tag that fails its check in the VP
+  cycle holds that VP off.
 * Forwarding classes a read as validated when it is granted while the ring's validate is pending.
-  The VP pulse is not needed there, because a read of an open entry keeps the VP from being taken
-  from its request to its decode.
+  The VP pulse is not needed there either, because a read of an open entry keeps the VP from
+  being taken from its request to its decode.
 * The insert decode never sees such an entry. The VP needs no store of the context reading, and
   stores of the next epoch wait at the intake until the close.
 * The drain reads only entries below ``start``, which have their validated bits set.

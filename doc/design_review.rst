@@ -573,7 +573,9 @@ Findings
        from the VP pulse ORed with the pending validate. Merged, the VP of each context depends
        on itself with no flop between: ``conditions`` and ``vp_o`` in
        ``srr_sequencer_context.sv``, ``validate_request`` and ``journal_seq_decode_busy_o`` in
-       ``srr_journal.sv``, ``bank_closing`` and ``bank_check_open`` in ``srr_journal_tags.sv``.
+       ``srr_journal.sv``, ``bank_closing`` and ``bank_check_open`` in ``srr_journal_tags.sv``
+       (now ``bank_closing`` in ``srr_journal.sv`` and ``bank_check_open`` in
+       ``srr_journal_tag_reduce.sv``).
        When an open tag first fails its check in a cycle with a trigger pending and every other
        condition met, a taken VP (the error is classed validated and repaired, or escalates) and
        a held VP (the error rolls the epoch back) are both consistent. The two changes also

@@ -16,7 +16,7 @@ module srr_forward
     output logic                                forward_journal_lookup_ready_o,
     input  srr_tag_t         [JournalDepth-1:0] journal_tags_i,
     input  srr_ring_t        [ NumContexts-1:0] journal_rings_i,
-    input  logic             [ NumContexts-1:0] journal_forward_closing_i,
+    input  logic             [    NumBanks-1:0] journal_forward_closing_i,
 
     // Journal reads
     output logic              [    NumBanks-1:0] forward_journal_read_valid_o,
@@ -288,12 +288,6 @@ module srr_forward
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic bank_closing;
-
-    // Lockstep ring 0 owns both banks, split ring r owns bank r
-    assign bank_closing = (cfg_i.mode == MODE_SPLIT) ? journal_forward_closing_i[bank] :
-        journal_forward_closing_i[0];
-
     srr_forward_bank #(
         .JournalDepth(JournalDepth),
         .NumLoads    (NumLoads)
@@ -312,7 +306,7 @@ module srr_forward
         .bypass_slot_i      (bank_bypass_slot[bank]),
         .slot_written_i     (slot_written),
         .slot_validated_i   (slot_validated),
-        .closing_i          (bank_closing),
+        .closing_i          (journal_forward_closing_i[bank]),
         .read_valid_o       (forward_journal_read_valid_o[bank]),
         .read_slot_o        (forward_journal_read_slot_o[bank]),
         .read_grant_i       (journal_forward_read_grant_i[bank]),

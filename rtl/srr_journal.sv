@@ -18,7 +18,7 @@ module srr_journal
     output logic                                        journal_forward_lookup_valid_o,
     output srr_load_lookup_t                            journal_forward_lookup_o,
     output logic              [  JournalDepth-1:0]      journal_forward_lookup_match_o,
-    output logic              [   NumContexts-1:0]      journal_forward_closing_o,
+    output logic              [      NumBanks-1:0]      journal_forward_closing_o,
     input  logic                                        forward_journal_lookup_ready_i,
     input  logic              [      NumBanks-1:0]      forward_journal_read_valid_i,
     input  srr_slot_t         [      NumBanks-1:0]      forward_journal_read_slot_i,
@@ -74,6 +74,7 @@ module srr_journal
   logic                [      NumContexts-1:0]                      discard_pending_q;
   logic                [      NumContexts-1:0]                      ring_validate;
   logic                [      NumContexts-1:0]                      ring_discard;
+  logic                [         NumBanks-1:0]                      bank_closing;
 
   // Match stage
   srr_match_stage_t                                                 match_q;
@@ -245,6 +246,12 @@ module srr_journal
     end
   end
 
+  // Give every bank the closing bit of the ring that owns it
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_closing
+    assign bank_closing[bank] = (mode_q == MODE_SPLIT) ? validate_pending_q[bank] :
+        validate_pending_q[0];
+  end
+
   // Pick one request per cycle in round robin. A ring whose validated tags wait for a repair
   // takes no request, because the address compare would run against a flipped tag.
   for (genvar core = 0; core < NumCores; core++) begin : g_eligible
@@ -333,7 +340,7 @@ module srr_journal
       .repair_device_i        (repair_write_device),
       .newer_open_set_i       (newer_open_set),
       .validate_i             (ring_validate),
-      .closing_i              (validate_pending_q),
+      .bank_closing_i         (bank_closing),
       .discard_i              (ring_discard),
       .free_valid_i           (drain_journal_free_valid_i),
       .free_count_i           (drain_journal_free_count_i),
@@ -449,7 +456,7 @@ module srr_journal
   assign journal_forward_lookup_match_o = match_vector_q;
 
   // Let forwarding class reads granted in the close as validated
-  assign journal_forward_closing_o = validate_pending_q;
+  assign journal_forward_closing_o = bank_closing;
 
   // Decide each store and run the select, read and merge stages
   srr_journal_insert #(

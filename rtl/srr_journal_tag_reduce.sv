@@ -10,7 +10,7 @@ module srr_journal_tag_reduce
     input  logic      [JournalDepth-1:0]                  check_error_i,
     input  logic      [JournalDepth-1:0]                  validated_i,
     input  logic      [JournalDepth-1:0][AddressBits-1:0] word_addr_i,
-    input  logic      [ NumContexts-1:0]                  closing_i,
+    input  logic      [    NumBanks-1:0]                  bank_closing_i,
     output logic      [ NumContexts-1:0]                  check_open_error_o,
     output logic      [ NumContexts-1:0]                  check_any_entry_error_o,
     output logic      [ NumContexts-1:0][AddressBits-1:0] check_word_addr_o
@@ -23,21 +23,19 @@ module srr_journal_tag_reduce
   logic [NumBanks-1:0][AddressBits-1:0] bank_check_word_addr;
 
   // Reduce the checks per bank with OR trees. Several failing entries OR their addresses
-  // together, while one upset names its entry. An unvalidated entry of a closing ring belongs to
+  // together, while one upset names its entry. An unvalidated entry of a closing bank belongs to
   // the closing epoch, so its error is not reported as open.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic [Rows-1:0] bank_check_error;
     logic [Rows-1:0] bank_validated;
-    logic            bank_closing;
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       assign bank_check_error[row] = check_error_i[row*NumBanks+bank];
       assign bank_validated[row]   = validated_i[row*NumBanks+bank];
     end
 
-    assign bank_closing = (mode_i == MODE_SPLIT) ? closing_i[bank] : closing_i[0];
-    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated) && !bank_closing;
-    assign bank_check_any[bank] = |bank_check_error;
+    assign bank_check_open[bank] = |(bank_check_error & ~bank_validated) && !bank_closing_i[bank];
+    assign bank_check_any[bank]  = |bank_check_error;
 
     for (genvar bit_index = 0; bit_index < AddressBits; bit_index++) begin : g_address
       logic [Rows-1:0] address_bit;

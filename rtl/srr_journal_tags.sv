@@ -26,7 +26,7 @@ module srr_journal_tags
     input  logic                                   repair_device_i,
     input  logic           [JournalDepth-1:0]      newer_open_set_i,
     input  logic           [ NumContexts-1:0]      validate_i,
-    input  logic           [ NumContexts-1:0]      closing_i,
+    input  logic           [    NumBanks-1:0]      bank_closing_i,
     input  logic           [ NumContexts-1:0]      discard_i,
     input  logic           [ NumContexts-1:0]      free_valid_i,
     input  logic           [ NumContexts-1:0][2:0] free_count_i,
@@ -271,7 +271,7 @@ module srr_journal_tags
 
     // Repair a validated or closing entry unless its free takes it away at this edge
     assign repair_candidate_o[slot] = check_error[slot] &&
-        (validated_q[slot] || closing_i[slot_ring[slot]]) && !freed[slot] && !clear_i;
+        (validated_q[slot] || bank_closing_i[slot%NumBanks]) && !freed[slot] && !clear_i;
   end
 
   // Check written and validated against the pointer ranges
@@ -285,7 +285,7 @@ module srr_journal_tags
       .check_error_i          (check_error),
       .validated_i            (validated_q),
       .word_addr_i            (word_addr_q),
-      .closing_i              (closing_i),
+      .bank_closing_i         (bank_closing_i),
       .check_open_error_o     (check_open_error_o),
       .check_any_entry_error_o(check_any_entry_error_o),
       .check_word_addr_o      (check_word_addr_o)

@@ -71,7 +71,7 @@ module srr_top
   logic                                        journal_forward_lookup_valid;
   srr_load_lookup_t                            journal_forward_lookup;
   logic              [  JournalDepth-1:0]      journal_forward_lookup_match;
-  logic              [   NumContexts-1:0]      journal_forward_closing;
+  logic              [      NumBanks-1:0]      journal_forward_closing;
   logic                                        forward_journal_lookup_ready;
   logic              [      NumBanks-1:0]      forward_journal_read_valid;
   srr_slot_t         [      NumBanks-1:0]      forward_journal_read_slot;

@@ -16,7 +16,7 @@ module srr_fault_tag_checks
     input  logic           [JournalDepth-1:0]                  check_error_i,
     input  logic           [JournalDepth-1:0]                  validated_i,
     input  logic           [JournalDepth-1:0][AddressBits-1:0] word_addr_i,
-    input  logic           [ NumContexts-1:0]                  closing_i,
+    input  logic           [    NumBanks-1:0]                  bank_closing_i,
     output logic           [ NumContexts-1:0]                  check_open_error_o,
     output logic           [ NumContexts-1:0]                  check_any_entry_error_o,
     output logic           [ NumContexts-1:0][AddressBits-1:0] check_word_addr_o
@@ -45,7 +45,7 @@ module srr_fault_tag_checks
       .check_error_i          (check_error_i),
       .validated_i            (validated_i),
       .word_addr_i            (word_addr_i),
-      .closing_i              (closing_i),
+      .bank_closing_i         (bank_closing_i),
       .check_open_error_o     (check_open_error_o),
       .check_any_entry_error_o(check_any_entry_error_o),
       .check_word_addr_o      (check_word_addr_o)

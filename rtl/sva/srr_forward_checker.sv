@@ -30,7 +30,7 @@ module srr_forward_checker
     input logic                                forward_mem_r_ready_o,
     input logic             [    NumCores-1:0] forward_port_load_valid_o,
     input srr_error_t       [ NumContexts-1:0] forward_seq_error_o,
-    input logic             [ NumContexts-1:0] journal_forward_closing_i,
+    input logic             [    NumBanks-1:0] journal_forward_closing_i,
 
     // Internal events
     input logic [ NumCores-1:0]                core_squash,
@@ -263,7 +263,8 @@ module srr_forward_checker
         forward_seq_error_o[ctx].cause inside {ERR_JOURNAL_SINGLE, ERR_JOURNAL_DOUBLE,
                                                ERR_JOURNAL_STATE});
 
-    // A read granted while the ring closes is reported three cycles later as validated
+    // A read granted while the ring closes is reported three cycles later as validated. Ring
+    // ctx owns bank ctx in split mode, and in lockstep both banks carry the bit of ring 0.
     a_closing_read_validated :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       forward_seq_error_o[ctx].valid && !forward_seq_error_o[ctx].validated |->

@@ -114,64 +114,70 @@ module srr_forward_tb
   srr_load_rsp_t     [   NumCores-1:0] answer;
   logic              [NumContexts-1:0] squash;
   logic              [NumContexts-1:0] closing;
+  logic              [   NumBanks-1:0] bank_closing;
   logic              [NumContexts-1:0] busy;
   srr_error_t        [NumContexts-1:0] error;
 
+  // Give each bank the closing bit of the ring that owns it
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_closing
+    assign bank_closing[bank] = (cfg.mode == MODE_SPLIT) ? closing[bank] : closing[0];
+  end
+
   // Model state
-  entry_t                              entry                    [          Depth];
-  longint                              head                     [    NumContexts];
-  longint                              start                    [    NumContexts];
-  longint                              tail                     [    NumContexts];
-  store_t                              inflight                 [    NumContexts] [$];
-  expect_t                             expected                 [       NumCores] [$];
-  verdict_t                            verdicts                 [              $];
-  open_read_t                          open_reads               [              $];
-  memory_read_t                        memory_reads             [       NumCores] [$];
-  srr_word_t                           memory                   [srr_word_addr_t];
-  expect_t                             presented;
-  bit                                  presenting;
-  bit                                  r_presented;
-  srr_journal_code_t                   code_stage               [       NumBanks];
-  bit                                  code_stage_valid         [       NumBanks];
-  longint                              squash_until             [    NumContexts];
-  bit                                  ring_closing             [    NumContexts];
-  bit                                  closing_hold;
-  longint                              drain_pause_until;
-  bit                                  drain_hold;
-  state_error_t                        state_errors             [              $];
-  int                                  state_errors_reported;
-  longint                              last_squash              [    NumContexts];
-  longint                              ar_shown;
-  longint                              cycle;
-  bit                                  traffic;
-  bit                                  inject_double;
-  bit                                  last_core;
-  srr_word_addr_t                      recent_word              [       NumCores];
-  int                                  errors;
+  entry_t                   entry                    [          Depth];
+  longint                   head                     [    NumContexts];
+  longint                   start                    [    NumContexts];
+  longint                   tail                     [    NumContexts];
+  store_t                   inflight                 [    NumContexts] [$];
+  expect_t                  expected                 [       NumCores] [$];
+  verdict_t                 verdicts                 [              $];
+  open_read_t               open_reads               [              $];
+  memory_read_t             memory_reads             [       NumCores] [$];
+  srr_word_t                memory                   [srr_word_addr_t];
+  expect_t                  presented;
+  bit                       presenting;
+  bit                       r_presented;
+  srr_journal_code_t        code_stage               [       NumBanks];
+  bit                       code_stage_valid         [       NumBanks];
+  longint                   squash_until             [    NumContexts];
+  bit                       ring_closing             [    NumContexts];
+  bit                       closing_hold;
+  longint                   drain_pause_until;
+  bit                       drain_hold;
+  state_error_t             state_errors             [              $];
+  int                       state_errors_reported;
+  longint                   last_squash              [    NumContexts];
+  longint                   ar_shown;
+  longint                   cycle;
+  bit                       traffic;
+  bit                       inject_double;
+  bit                       last_core;
+  srr_word_addr_t           recent_word              [       NumCores];
+  int                       errors;
 
   // Coverage counters
-  int                                  loads;
-  int                                  loads_inflight;
-  int                                  loads_open;
-  int                                  loads_newest;
-  int                                  loads_two_reads_one_bank;
-  int                                  loads_waiting;
-  int                                  loads_memory;
-  int                                  loads_device;
-  int                                  loads_dropped;
-  int                                  answers;
-  int                                  squashes;
-  int                                  singles_reported;
-  int                                  doubles_reported;
-  int                                  validated_reported;
-  int                                  validations;
-  int                                  closes;
-  int                                  closing_reads;
-  int                                  closing_upsets;
-  int                                  drains;
+  int                       loads;
+  int                       loads_inflight;
+  int                       loads_open;
+  int                       loads_newest;
+  int                       loads_two_reads_one_bank;
+  int                       loads_waiting;
+  int                       loads_memory;
+  int                       loads_device;
+  int                       loads_dropped;
+  int                       answers;
+  int                       squashes;
+  int                       singles_reported;
+  int                       doubles_reported;
+  int                       validated_reported;
+  int                       validations;
+  int                       closes;
+  int                       closing_reads;
+  int                       closing_upsets;
+  int                       drains;
 
-  int                                  latency_min              [      KindCount];
-  logic              [           63:0] random_state;
+  int                       latency_min              [      KindCount];
+  logic              [63:0] random_state;
 
   assign read_grant = read_valid & grant_enable;
 
@@ -198,7 +204,7 @@ module srr_forward_tb
       .forward_journal_lookup_ready_o   (lookup_ready),
       .journal_tags_i                   (tags),
       .journal_rings_i                  (rings),
-      .journal_forward_closing_i        (closing),
+      .journal_forward_closing_i        (bank_closing),
       .forward_journal_read_valid_o     (read_valid),
       .forward_journal_read_slot_o      (read_slot),
       .journal_forward_read_grant_i     (read_grant),
