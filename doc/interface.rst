@@ -877,8 +877,12 @@ check bits again, which ends the report early. The store keeps the entry it chos
 so a store that decided before the upset lands in the entry of its own word, and the epoch is
 still rolled back. In the same way, a store that decided to allocate lands in its new entry even
 when the flipped tag of another open entry now holds the store's word. Two open entries then hold
-that word until the rollback discards both, and a load of that word looked up in between is
-answered with no meaning, like every load of the discarded epoch.
+that word until the rollback discards both. The flipped entry fails its tag check in every one of
+those cycles, so no load of the ring is looked up in between. A load of that word that the core
+presents in that window waits in the core-port queue or in the journal's match stage until the
+rollback (or an escalation in its place) squashes it. The port then answers it with no meaning,
+like every load of the discarded epoch, before the restart. The load reads no journal entry and
+no memory, and it adds no error report of its own.
 
 A tag error in validated data, that is, in a validated entry or in an entry of the closing epoch
 (see `Journal errors at a VP`_), starts the tag repair. The repair decodes the entry with the

@@ -5,6 +5,7 @@ bind srr_forward srr_forward_checker #(
 ) u_forward_checker (
     .clk_i                            (clk_i),
     .rst_ni                           (rst_ni),
+    .mode_i                           (cfg_i.mode),
     .journal_forward_lookup_valid_i   (journal_forward_lookup_valid_i),
     .journal_forward_lookup_i         (journal_forward_lookup_i),
     .journal_forward_lookup_match_i   (journal_forward_lookup_match_i),

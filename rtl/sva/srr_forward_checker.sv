@@ -8,8 +8,9 @@ module srr_forward_checker
     localparam int unsigned LoadWidth = $clog2(NumLoads),
     localparam int unsigned SlotIndexWidth = $clog2(JournalDepth)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic      clk_i,
+    input logic      rst_ni,
+    input srr_mode_e mode_i,
 
     // Ports
     input logic                                journal_forward_lookup_valid_i,
@@ -49,6 +50,9 @@ module srr_forward_checker
   localparam int unsigned OrderWidth = $clog2(LoadsPerCore);
 
   logic      [JournalDepth-1:0] open_matches;
+  logic      [JournalDepth-1:0] tag_intact;
+  logic      [JournalDepth-1:0] lookup_ring_failing;
+  logic                         lookup_ring;
   logic      [JournalDepth-1:0] newest_matches;
   srr_strb_t                    open_mask_expected;
   srr_slot_t                    open_slot_expected;
@@ -72,12 +76,40 @@ module srr_forward_checker
         ~journal_tags_i[slot].newer_validated;
   end
 
+  // Check the tag code of every entry
+  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_tag
+    logic [TagCheckWidth-1:0] encoded;
+
+    srr_hsiao_enc #(
+        .InfoWidth (TagInfoWidth),
+        .CheckWidth(TagCheckWidth)
+    ) u_enc (
+        .info_i({
+          journal_tags_i[slot].word_addr, journal_tags_i[slot].mask, journal_tags_i[slot].device
+        }),
+        .check_o(encoded)
+    );
+
+    assign tag_intact[slot] = encoded == journal_tags_i[slot].check;
+    assign lookup_ring_failing[slot] = journal_tags_i[slot].written && !tag_intact[slot] &&
+        (((mode_i == MODE_SPLIT) ? 1'(slot % NumBanks) : 1'b0) == lookup_ring);
+  end
+
+  assign lookup_ring = (mode_i == MODE_SPLIT) ? journal_forward_lookup_i.core : 1'b0;
+
+  // Leave out open entries whose tag code fails. A store that lands beside a flipped open tag
+  // of its word makes two open entries of that word until the rollback.
   a_one_open_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     journal_forward_lookup_valid_i && !journal_forward_lookup_i.device |->
       $onehot0(
-      open_matches
+      open_matches & tag_intact
   ));
+
+  // No load is handed over while an entry of its ring fails its tag check
+  a_lookup_tags_intact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    journal_forward_lookup_valid_i |-> lookup_ring_failing == '0);
 
   // A kept lookup with more than one newest validated match reports a state error
   a_newest_conflict_reported :

@@ -294,6 +294,17 @@ module srr_forward_tb
     return check;
   endfunction
 
+  // Tag check bits, so that the checker sees every tag intact
+  function automatic srr_tag_check_t encode_tag(srr_word_addr_t word_addr, srr_strb_t mask);
+    logic [TagInfoWidth-1:0] info;
+    srr_tag_check_t check;
+    info = {word_addr, mask, 1'b0};
+    for (int row = 0; row < int'(TagCheckWidth); row++) begin
+      check[row] = ^(info & srr_hsiao_pkg::HsiaoTagRows[row]);
+    end
+    return check;
+  endfunction
+
   function automatic int ring_size();
     return cfg.mode == MODE_SPLIT ? int'(Depth / 2) : int'(Depth);
   endfunction
@@ -338,8 +349,7 @@ module srr_forward_tb
       tags[slot].newer_validated = entry[slot].newer_validated;
       tags[slot].word_addr = entry[slot].word_addr;
       tags[slot].mask = entry[slot].mask;
-      // Forwarding does not read the tag check bits
-      tags[slot].check = '0;
+      tags[slot].check = encode_tag(entry[slot].word_addr, entry[slot].mask);
     end
   end
 

@@ -1,6 +1,7 @@
 rtl/srr_pkg.sv
 rtl/srr_ready_after_reset.sv
 rtl/srr_hsiao_pkg.sv
+rtl/srr_hsiao_enc.sv
 rtl/srr_hsiao_dec.sv
 rtl/srr_forward_select.sv
 rtl/srr_forward_bank.sv
