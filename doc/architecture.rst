@@ -868,8 +868,8 @@ fault counts as detected when the checker's output differs from the expected rep
 step. The reduction is simulated through a whole run in lockstep, 6,272 vectors in which entry e
 reports what its checker should, the entries before it hold the fields of step 47 and those after
 it a zero word address. A fault of the reduction counts as detected when the report stage would
-find a wrong verdict in one vector. The file restates the reduction of ``srr_journal_tags.sv``,
-which has no module of its own, so a change there must be made in both files.
+find a wrong verdict in one vector. The reduction in this netlist is ``srr_journal_tag_reduce``,
+the module that ``srr_journal_tags`` instantiates, so the two cannot differ.
 
 Budgets
 -------
