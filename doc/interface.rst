@@ -880,9 +880,10 @@ when the flipped tag of another open entry now holds the store's word. Two open 
 that word until the rollback discards both. The flipped entry fails its tag check in every one of
 those cycles, so no load of the ring is looked up in between. A load of that word that the core
 presents in that window waits in the core-port queue or in the journal's match stage until the
-rollback (or an escalation in its place) squashes it. The port then answers it with no meaning,
-like every load of the discarded epoch, before the restart. The load reads no journal entry and
-no memory, and it adds no error report of its own.
+rollback squashes it, and the port answers it before the restart with no meaning, like every load
+of the discarded epoch. If the error escalates instead, the squash of the escalated context
+answers it in the same way. The load reads no journal entry and no memory, and it adds no error
+report of its own.
 
 A tag error in validated data, that is, in a validated entry or in an entry of the closing epoch
 (see `Journal errors at a VP`_), starts the tag repair. The repair decodes the entry with the
