@@ -555,6 +555,17 @@ the intake must still be returned, or the ring never counts as empty and a devic
 context waits forever. The close waits only on the landing of decided stores, which takes 1 to 2
 cycles with the bank free.
 
+The close window occurs in lockstep as well. A store that port 0 accepts in cycle T is in the
+match stage in T+2, in the select stage in T+3 and in the write stage in T+4. Core 1 makes the
+same store in T+2, and both commit records of the store reach the aligned stream in T+4, so the
+pending-store queues hold it until T+4 and the earliest VP that includes it is taken in T+4. With
+a trigger pending in T+4 (the interval count reached by the aligned record of the store or of one
+of the three instructions before it, for example) and the bank free, the store lands in the VP
+cycle and its entry is validated in T+6, so in T+5 it is written but not validated. If the bank
+grants another source in T+4, the entry is not yet written in T+5. A load that core 0 issues right
+behind the store and that reads an open entry is handed to forwarding in T+3 and reports a busy
+decode from T+4 until its decode, which holds that VP off until the store has landed.
+
 The entries of the closing epoch hold validated data from the VP on, so every error found in
 them is classed as validated, also before their validated bits are set. No per-entry state is
 needed for this. From the VP until the close no store of the next epoch reaches the ring,
