@@ -296,6 +296,10 @@ trees of the error reports. The report of an open entry is registered in the jou
 stage. A check error in any entry of a ring holds the ring's requests in the same cycle, since the
 address compare and the lane selection would use the flipped tag. For an open entry the hold
 lasts until the rollback discards it, and the held requests are squashed by that rollback.
+``a_lookup_tags_intact`` in ``srr_forward_checker.sv`` checks that no load is handed to
+forwarding while an entry of its ring fails its tag check, and ``a_one_open_match`` leaves such
+entries out, since a store that lands beside a flipped open tag of its word can make two open
+entries of that word until the rollback.
 
 A check error in an open entry is reported as an error in open data in each cycle until the
 rollback discards the entry. The journal also counts it as a busy decode of an open entry, which
