@@ -117,7 +117,8 @@ $(FAULT_VENV)/kyupy-$(KYUPY_VERSION):
 FAULT_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_dec.sv rtl/srr_commit_compare.sv \
              rtl/srr_request_compare.sv dv/fault/srr_fault_checkers.sv
 FAULT_TAG_SRC := rtl/srr_pkg.sv rtl/srr_hsiao_pkg.sv rtl/srr_hsiao_enc.sv \
-                 rtl/srr_journal_tag_reduce.sv dv/fault/srr_fault_tag_checks.sv
+                 dv/fault/srr_fault_tag_checks.sv
+FAULT_REDUCE_SRC := rtl/srr_pkg.sv rtl/srr_journal_tag_reduce.sv
 
 selftest-coverage: fault-tools
 	@mkdir -p $(BUILD)/fault
@@ -130,18 +131,28 @@ selftest-coverage: fault-tools
 	  techmap -map dv/fault/kyupy_cells.v; \
 	  opt_clean -purge; \
 	  write_verilog -noattr -noexpr $(BUILD)/fault/checkers.v"
-	@echo "fault: synthesizing a tag checker and the tag error reduction with Yosys"
+	@echo "fault: synthesizing a tag checker with Yosys"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/fault/yosys_tags.log -p " \
-	  read_slang -G AddressBits=1 --top srr_fault_tag_checks $(FAULT_TAG_SRC); \
+	  read_slang --top srr_fault_tag_checks $(FAULT_TAG_SRC); \
 	  synth -flatten -top srr_fault_tag_checks; \
 	  abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; \
 	  opt_clean -purge; \
 	  techmap -map dv/fault/kyupy_cells.v; \
 	  opt_clean -purge; \
 	  write_verilog -noattr -noexpr $(BUILD)/fault/tags.v"
+	@echo "fault: synthesizing the tag error reduction with Yosys"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/fault/yosys_tag_reduce.log -p " \
+	  read_slang -G AddressBits=1 --top srr_journal_tag_reduce $(FAULT_REDUCE_SRC); \
+	  synth -flatten -top srr_journal_tag_reduce; \
+	  abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; \
+	  opt_clean -purge; \
+	  techmap -map dv/fault/kyupy_cells.v; \
+	  opt_clean -purge; \
+	  write_verilog -noattr -noexpr $(BUILD)/fault/tag_reduce.v"
 	@echo "fault: stuck-at simulation of the self-test patterns with kyupy"
 	set -o pipefail; $(FAULT_VENV)/bin/python dv/fault/selftest_coverage.py \
-	  $(BUILD)/fault/checkers.v $(BUILD)/fault/tags.v dv/tests/cases/selftest_patterns.txt \
+	  $(BUILD)/fault/checkers.v $(BUILD)/fault/tags.v $(BUILD)/fault/tag_reduce.v \
+	  dv/tests/cases/selftest_patterns.txt \
 	  dv/tests/cases/tag_selftest_steps.txt | tee $(BUILD)/fault/coverage.log
 
 # Synthesis and layout (outside CI)

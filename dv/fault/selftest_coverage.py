@@ -25,9 +25,10 @@ RECORD_BITS = 204
 REQUEST_BITS = 156
 TARGET = 95.0
 
-# Tag checkers: the netlist holds one entry's checker, which gets the same steps in every entry and
-# counts once per entry, and the reduction over all entries, simulated through a whole run in
-# lockstep. The reduction's netlist holds one word-address bit, whose cone is simulated with the
+# Tag checkers: one netlist holds one entry's checker, which gets the same steps in every entry and
+# counts once per entry, and a second one the reduction over all entries, simulated through a whole
+# run in lockstep. They are synthesized apart, so that a change to one does not remap the gates of
+# the other. The reduction's netlist holds one word-address bit, whose cone is simulated with the
 # addresses of each bit in turn, so its faults count once per bit. An entry that the run has not
 # reached yet is taken to hold a zero word address, and one already tested the fields of the last
 # step.
@@ -148,10 +149,11 @@ def simulate_faults(circuit, sim, lines, judge, label):
     return detected
 
 
-def tag_coverage(netlist, tags):
+def tag_coverage(netlist, reduce_netlist, tags):
     """Detected and total stuck-at faults of the tag checker and of the reduction."""
-    print(f"selftest_coverage: loading {netlist}")
+    print(f"selftest_coverage: loading {netlist} and {reduce_netlist}")
     circuit = verilog.load(netlist)
+    reduce_circuit = verilog.load(reduce_netlist)
     steps = len(tags) + 1
     print(f"selftest_coverage: {len(tags)} tag steps and a clear per entry, {JOURNAL_DEPTH} entries")
 
@@ -178,14 +180,14 @@ def tag_coverage(netlist, tags):
 
     # The reduction sees entry e fail exactly where its checker should, in lockstep
     vectors = [(entry, step) for entry in range(JOURNAL_DEPTH) for step in range(steps)]
-    reduce_sim = LogicSim2V(circuit, sims=len(vectors))
+    reduce_sim = LogicSim2V(reduce_circuit, sims=len(vectors))
     reduce_patterns = reduce_sim.allocate()
-    assign(circuit, reduce_patterns, "check_error_i", [expected[s] << e for e, s in vectors],
+    assign(reduce_circuit, reduce_patterns, "check_error_i", [expected[s] << e for e, s in vectors],
            JOURNAL_DEPTH)
     last_addr = fields[-1] >> 5
-    open_rows = out_rows(circuit, reduce_sim, "check_open_error_o")
-    any_rows = out_rows(circuit, reduce_sim, "check_any_entry_error_o")
-    addr_rows = out_rows(circuit, reduce_sim, "check_word_addr_o")
+    open_rows = out_rows(reduce_circuit, reduce_sim, "check_open_error_o")
+    any_rows = out_rows(reduce_circuit, reduce_sim, "check_any_entry_error_o")
+    addr_rows = out_rows(reduce_circuit, reduce_sim, "check_word_addr_o")
     error_vector = pack([expected[s] for _, s in vectors])
 
     def load_address_bit(bit):
@@ -193,8 +195,8 @@ def tag_coverage(netlist, tags):
         def entry_bits(entry, step):
             words = [last_addr] * entry + [fields[step] >> 5]
             return sum(((word >> bit) & 1) << slot for slot, word in enumerate(words))
-        assign(circuit, reduce_patterns, "word_addr_i", [entry_bits(e, s) for e, s in vectors],
-               JOURNAL_DEPTH)
+        assign(reduce_circuit, reduce_patterns, "word_addr_i",
+               [entry_bits(e, s) for e, s in vectors], JOURNAL_DEPTH)
         reduce_sim.s_assign[reduce_sim.pippi_s_locs] = reduce_patterns[reduce_sim.pippi_s_locs]
         reduce_sim.s_to_c()
         return pack([((fields[s] >> 5) >> bit) & 1 if expected[s] else 0 for _, s in vectors])
@@ -212,23 +214,25 @@ def tag_coverage(netlist, tags):
         return bool(np.any(wrong))
 
     # Sort the lines by the outputs they reach
-    group_of = {}
-    for name, group in (("entry_error_o", "tag_entry_error_o"),
-                        ("check_open_error_o", "tag_reduction_valid"),
-                        ("check_any_entry_error_o", "tag_reduction_valid"),
-                        ("check_word_addr_o", "tag_reduction_address")):
-        ports = [circuit.io_nodes[loc] for loc in flatten(circuit.io_locs(name))]
-        for node in circuit.fanin(ports):
-            group_of.setdefault(node.index, group)
     lines = {group: [] for group in TAG_GROUPS}
-    for line in circuit.lines:
-        if line is None:
-            continue
-        group = group_of.get(line.reader.index)
-        if group is None:
-            raise SystemExit(f"selftest_coverage: line {line} reaches no tag output")
-        lines[group].append(line)
-    print(f"selftest_coverage: {len(circuit.cells)} cells in the tag netlist, "
+    for source, outputs in ((circuit, (("entry_error_o", "tag_entry_error_o"),)),
+                            (reduce_circuit, (("check_open_error_o", "tag_reduction_valid"),
+                                              ("check_any_entry_error_o", "tag_reduction_valid"),
+                                              ("check_word_addr_o", "tag_reduction_address")))):
+        group_of = {}
+        for name, group in outputs:
+            ports = [source.io_nodes[loc] for loc in flatten(source.io_locs(name))]
+            for node in source.fanin(ports):
+                group_of.setdefault(node.index, group)
+        for line in source.lines:
+            if line is None:
+                continue
+            group = group_of.get(line.reader.index)
+            if group is None:
+                raise SystemExit(f"selftest_coverage: line {line} reaches no tag output")
+            lines[group].append(line)
+    print(f"selftest_coverage: {len(circuit.cells)} cells in the tag checker netlist, "
+          f"{len(reduce_circuit.cells)} in the reduction netlist, "
           f"{2 * len(lines['tag_entry_error_o'])} faults in the entry checker, "
           f"{2 * len(lines['tag_reduction_valid'])} in the error reduction and "
           f"{2 * len(lines['tag_reduction_address'])} in each of {WORD_ADDR_BITS} address-bit "
@@ -242,10 +246,10 @@ def tag_coverage(netlist, tags):
         address_expected = load_address_bit(bit)
         if bit == 0:
             results["tag_reduction_valid"] = (
-                simulate_faults(circuit, reduce_sim, lines["tag_reduction_valid"],
+                simulate_faults(reduce_circuit, reduce_sim, lines["tag_reduction_valid"],
                                 judge_reduction, "tag error reduction"),
                 2 * len(lines["tag_reduction_valid"]))
-        found = simulate_faults(circuit, reduce_sim, lines["tag_reduction_address"],
+        found = simulate_faults(reduce_circuit, reduce_sim, lines["tag_reduction_address"],
                                 judge_reduction, f"tag address bit {bit}")
         print(f"selftest_coverage: tag address bit {bit}: {found} of "
               f"{2 * len(lines['tag_reduction_address'])} detected")
@@ -256,7 +260,7 @@ def tag_coverage(netlist, tags):
 
 
 def main():
-    netlist, tag_netlist, pattern_file, step_file = sys.argv[1:5]
+    netlist, tag_netlist, reduce_netlist, pattern_file, step_file = sys.argv[1:6]
     print(f"selftest_coverage: loading {netlist}")
     circuit = verilog.load(netlist)
     vectors = read_patterns(pattern_file)
@@ -320,7 +324,7 @@ def main():
             print(f"selftest_coverage: {count} of {len(lines)} lines simulated")
 
     # Tag checkers and their reduction
-    for name, (tag_detected, tag_faults) in tag_coverage(tag_netlist, tags).items():
+    for name, (tag_detected, tag_faults) in tag_coverage(tag_netlist, reduce_netlist, tags).items():
         detected[name] = tag_detected
         faults[name] = tag_faults
     instances = dict(INSTANCES, **TAG_GROUPS)
