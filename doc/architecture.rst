@@ -876,15 +876,18 @@ and is the same netlist, so each fault of the single instance counts once per in
 journal, 4 checkpoint, 1 commit comparator, 1 request compare). The multiplexers, the encoders
 and the result registers are not in the fault list.
 
-A second netlist (``dv/fault/srr_fault_tag_checks.sv``) holds one tag checker and the tag error
-reduction over 128 entries with its lockstep and split outputs. Every entry receives the same 49
+Two more netlists hold one tag checker (``dv/fault/srr_fault_tag_checks.sv``) and the tag error
+reduction over 128 entries with its lockstep and split outputs. They are synthesized apart, because
+in one netlist a change to the reduction let abc map the unchanged checker differently. Every
+entry receives the same 49
 steps, so the faults of the one checker are simulated under those steps and count 128 times. A
 fault counts as detected when the checker's output differs from the expected report in one
 step. The reduction is simulated through a whole run in lockstep, 6,272 vectors in which entry e
 reports what its checker should, the entries before it hold the fields of step 47 and those after
 it a zero word address. A fault of the reduction counts as detected when the report stage would
-find a wrong verdict in one vector. The reduction in this netlist is ``srr_journal_tag_reduce``,
-the module that ``srr_journal_tags`` instantiates, so the two cannot differ.
+find a wrong verdict in one vector. The reduction netlist is synthesized from
+``srr_journal_tag_reduce``, the module that ``srr_journal_tags`` instantiates, so the two cannot
+differ.
 
 Budgets
 -------
