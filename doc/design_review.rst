@@ -707,10 +707,10 @@ The results in the table come from these runs.
      - Pass at depths 128 and 32, 8 runs each, 6,276 busy cycles at 128 entries and 1,572 at 32
        from the start pulse.
    * - ``make selftest-coverage``
-     - 185,294 of 190,466 stuck-at faults detected (97.28%): journal decoders 97.72%, checkpoint
-       decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, tag checker 98.89%
-       (counted for 128 entries), tag error reduction 72.52%, word-address cones of the
-       reduction 95.69%. The last run took 8 minutes 50 seconds on a shared machine.
+     - 186,068 of 191,234 stuck-at faults detected (97.30%): journal decoders 97.72%, checkpoint
+       decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, tag checker 98.90%
+       (counted for 128 entries), tag error reduction 72.70%, word-address cones of the
+       reduction 95.69%. The last run took 31 minutes on a heavily loaded shared machine.
    * - ``make top-test``
      - 54 of the 56 runs pass. ``landing_rollback`` (lockstep variants, case not reached) and
        ``parity_stuck`` (escalation after 6 errors against a limit of 4) are listed as known

@@ -202,7 +202,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end: 7,826 corrected, 5,554 rolled back, 6,620 escalated, 0 masked, 0 missed, and 6,623 more upsets dead and not counted. 6 shards fail their own outcome checks on 8 upsets (see the known issues) | yes for the count and the share, no for the outcome checks | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | about 22 min wall on 8 cores, shared at its start with the end of a `.ci/run` | | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.28%, 185,294 of 190,466 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.89%, tag error reduction 72.52%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,398 | no | `make synth` |
@@ -286,7 +286,7 @@ as KNOWN without failing.
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
 | ERR_ADDR of a commit mismatch | disagreement found by reasoning | The Error log section gives 0 where no address applies. A commit mismatch logs the PC of the record, which no test checks |
-| Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.52%) |
+| Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
