@@ -74,12 +74,16 @@ Units
      - Registers the commit records, delays core 0's by the 2-cycle stagger in lockstep, compares
        the aligned records and checks each store commit against an 8-entry pending-store queue.
    * - Store journal
-     - ``srr_journal.sv``, ``srr_journal_tags.sv``, ``srr_journal_ring.sv``,
-       ``srr_journal_inflight.sv``, ``srr_journal_bank.sv``, ``srr_journal_repair.sv``,
-       ``srr_tag_selftest.sv``
+     - ``srr_journal.sv``, ``srr_journal_insert.sv``, ``srr_journal_status.sv``,
+       ``srr_journal_tags.sv``, ``srr_journal_ring.sv``, ``srr_journal_inflight.sv``,
+       ``srr_journal_bank.sv``, ``srr_journal_repair.sv``, ``srr_tag_selftest.sv``
      - 128 tag entries in flops, two data banks, the request pipeline with its two-stage match,
        the in-flight store table, ring pointers, flash validate and discard, tag check and tag
        repair, the state cross-check, the bank arbiters and the tag checker self-test.
+       ``srr_journal.sv`` holds the intake, the match stage, the epoch close and the write stage,
+       ``srr_journal_insert.sv`` the coalesce or allocate decision and the select, read and merge
+       stages, and ``srr_journal_status.sv`` the error ranking and the status toward the
+       sequencer.
    * - Load forwarding
      - ``srr_forward.sv``, ``srr_forward_select.sv``, ``srr_forward_bank.sv``,
        ``srr_forward_memory.sv``
@@ -292,6 +296,10 @@ trees of the error reports. The report of an open entry is registered in the jou
 stage. A check error in any entry of a ring holds the ring's requests in the same cycle, since the
 address compare and the lane selection would use the flipped tag. For an open entry the hold
 lasts until the rollback discards it, and the held requests are squashed by that rollback.
+``a_lookup_tags_intact`` in ``srr_forward_checker.sv`` checks that no load is handed to
+forwarding while an entry of its ring fails its tag check, and ``a_one_open_match`` leaves such
+entries out, since a store that lands beside a flipped open tag of its word can make two open
+entries of that word until the rollback.
 
 A check error in an open entry is reported as an error in open data in each cycle until the
 rollback discards the entry. The journal also counts it as a busy decode of an open entry, which
@@ -551,21 +559,33 @@ the intake must still be returned, or the ring never counts as empty and a devic
 context waits forever. The close waits only on the landing of decided stores, which takes 1 to 2
 cycles with the bank free.
 
+The close window occurs in lockstep as well. A store that port 0 accepts in cycle T is in the
+match stage in T+2, in the select stage in T+3 and in the write stage in T+4. Core 1 makes the
+same store in T+2, and both commit records of the store reach the aligned stream in T+4, so the
+pending-store queues hold it until T+4 and the earliest VP that includes it is taken in T+4. With
+a trigger pending in T+4 (the interval count reached by the aligned record of the store or of one
+of the three instructions before it, for example) and the bank free, the store lands in the VP
+cycle and its entry is validated in T+6, so in T+5 it is written but not validated. If the bank
+grants another source in T+4, the entry is not yet written in T+5. A load that core 0 issues right
+behind the store and that reads an open entry is handed to forwarding in T+3 and reports a busy
+decode from T+4 until its decode, which holds that VP off until the store has landed.
+
 The entries of the closing epoch hold validated data from the VP on, so every error found in
 them is classed as validated, also before their validated bits are set. No per-entry state is
 needed for this. From the VP until the close no store of the next epoch reaches the ring,
 because the VP needs the context's port queues and the match stage free of stores, and the intake
 then holds the ring's stores while the validate is pending. Every written entry of the ring
-without its validated bit therefore belongs to the closing epoch, and a per-ring closing bit (the
-VP pulse ORed with the pending validate) qualifies the entries of the ring:
+without its validated bit therefore belongs to the closing epoch. The pending validate of the ring
+is its closing bit. The journal maps it onto the banks that the ring owns (both banks in lockstep,
+bank r for split ring r) and hands the tag array and forwarding one closing bit per bank:
 
 * The tag array classes a check error of such an entry as validated. It raises no report in
   open data, holds the ring's requests and makes the entry a repair candidate (see `Tag repair`_).
-  The VP pulse is part of the bit because a check in the VP cycle is reported one cycle later,
-  when the entry already belongs to the closing epoch.
+  The VP pulse is not needed in the bit, because an open tag that fails its check in the VP
+  cycle holds that VP off.
 * Forwarding classes a read as validated when it is granted while the ring's validate is pending.
-  The VP pulse is not needed there, because a read of an open entry keeps the VP from being taken
-  from its request to its decode.
+  The VP pulse is not needed there either, because a read of an open entry keeps the VP from
+  being taken from its request to its decode.
 * The insert decode never sees such an entry. The VP needs no store of the context reading, and
   stores of the next epoch wait at the intake until the close.
 * The drain reads only entries below ``start``, which have their validated bits set.
@@ -856,15 +876,18 @@ and is the same netlist, so each fault of the single instance counts once per in
 journal, 4 checkpoint, 1 commit comparator, 1 request compare). The multiplexers, the encoders
 and the result registers are not in the fault list.
 
-A second netlist (``dv/fault/srr_fault_tag_checks.sv``) holds one tag checker and the tag error
-reduction over 128 entries with its lockstep and split outputs. Every entry receives the same 49
+Two more netlists hold one tag checker (``dv/fault/srr_fault_tag_checks.sv``) and the tag error
+reduction over 128 entries with its lockstep and split outputs. They are synthesized apart, because
+in one netlist a change to the reduction let abc map the unchanged checker differently. Every
+entry receives the same 49
 steps, so the faults of the one checker are simulated under those steps and count 128 times. A
 fault counts as detected when the checker's output differs from the expected report in one
 step. The reduction is simulated through a whole run in lockstep, 6,272 vectors in which entry e
 reports what its checker should, the entries before it hold the fields of step 47 and those after
 it a zero word address. A fault of the reduction counts as detected when the report stage would
-find a wrong verdict in one vector. The file restates the reduction of ``srr_journal_tags.sv``,
-which has no module of its own, so a change there must be made in both files.
+find a wrong verdict in one vector. The reduction netlist is synthesized from
+``srr_journal_tag_reduce``, the module that ``srr_journal_tags`` instantiates, so the two cannot
+differ.
 
 Budgets
 -------

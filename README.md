@@ -204,7 +204,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end: 7,826 corrected, 5,554 rolled back, 6,620 escalated, 0 masked, 0 missed, and 6,623 more upsets dead and not counted. 6 shards fail their own outcome checks on 8 upsets (see the known issues) | yes for the count and the share, no for the outcome checks | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | about 22 min wall on 8 cores, shared at its start with the end of a `.ci/run` | | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.28%, 185,294 of 190,466 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.89%, tag error reduction 72.52%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 135,444 | no | `make synth` |
@@ -316,15 +316,13 @@ as KNOWN without failing.
 |---|---|---|
 | Cells 135,444 and flops 22,478 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the parity inputs no longer masked during a rollback with ERR_ADDR 0 for a parity error, and the merge ranking of the two checkpoint files (R26) |
-| `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
+| `landing_rollback`, lockstep variants | failing test, case not reached by its program | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep they occur as well (architecture, Validation points), but `t_landing` follows every store with a load of an open entry, whose busy decode holds off each VP that would meet the store in the write stage, so no VP of `t_landing` at interval 16 validated its closing entries late. With `t_fill` in place of `t_landing`, both lockstep reference runs (seed 61) chose their sixth VP, 4 closing entries not yet validated one cycle after it. The lockstep variants still run `t_landing` and fail as not reached |
 | `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates after 6 flagged errors, 5 cycles after the first, in lockstep and in split mode, where the Retry limit section allows at most RETRY_LIMIT + 1. Errors flagged while the context aborts are not counted toward the limit. Counting them was tried, and it made a single tag upset of an open entry, which is reported in every cycle until the discard, escalate with cause 11 in `make campaign`. A rule that counts a held input and not a repeated report of one upset is not yet designed. ERR_ADDR is 0 for the logged error, as specified, and no write issues after the flag |
 | Campaign outcome checks | failing campaign check | `make campaign` counts every upset, misses none and stops on no assertion, but 6 of its 16 shards fail their own outcome checks on 8 upsets, all in lockstep. Five register upsets and one double flip of an open entry's tag escalated with cause 11 where the campaign's count of rollbacks since the VP was below the retry limit, and two register upsets escalated with cause 1 instead of rolling back. None has been analysed. The parity inputs are no longer masked during a rollback, so a parity pulse that arrives while the restore runs restarts it and counts toward the limit, which may account for the cause 11 cases |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
-| `a_one_open_match` of the forwarding checker | weakness found by reasoning | The specification allows two open entries of one word for the cycles between a store that lands beside a flipped open tag of its word and the rollback (`tag_open_land`). A load looked up in those cycles would meet this assertion, which forbids two open matches. No run has reached it |
 | ERR_ADDR of a commit mismatch | disagreement found by reasoning | The Error log section gives 0 where no address applies. A commit mismatch logs the PC of the record, which no test checks |
-| Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.52%) |
-| Tag fault model restates the reduction | weakness found by reasoning | `dv/fault/srr_fault_tag_checks.sv` restates the per-bank reduction of `srr_journal_tags.sv`, which has no module of its own. Nothing checks that the two stay equal, so a change to the reduction must be made in both files |
+| Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
