@@ -81,11 +81,14 @@ $(DV_CASES)/%.golden: $(DV_CASES)/%.elf
 
 .PRECIOUS: $(DV_CASES)/%.elf
 
-# Simulator
+# Simulator. The files that hold only test processes are compiled as slow code, without
+# optimization. They are half of the C++ and most of its compile time at -Os, and a run spends
+# well under 1% of its time in them.
 $(DV_SIM): $(RTL_F) $(SVA_F) $(RTL_SRC) $(SVA_SRC) $(DV_TB_SRC) $(DV_TB_INC)
 	@mkdir -p $(DV_SIM_DIR)
 	@echo "dv: building the testbench with Verilator"
 	$(VERILATOR) $(DV_VFLAGS) $(DV_WAIVERS) -f $(RTL_F) -f $(SVA_F) $(DV_TB_SRC)
+	scripts/cold_processes.sh $(DV_SIM_DIR) Vsrr_tb_top
 	+$(MAKE) --no-print-directory -s -C $(DV_SIM_DIR) -f Vsrr_tb_top.mk > $(DV_SIM_DIR)/build.log
 
 # One run: make dv-run TEST=name ARGS='+mode=split +prog0=...'

@@ -6,6 +6,9 @@ ROOT   ?= $(abspath ../../..)
 BUILD  ?= $(ROOT)/build/unit/tagselftest
 DEPTHS ?= 128 32
 
+# The run is short, so the model is compiled without optimization
+OPT_FAST ?= -O0
+
 # The restore record's abort field matches a C++ name, which Verilator renames safely
 VFLAGS = --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
 
@@ -18,7 +21,8 @@ run-%:
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/tagselftest/tb.f \
 	  --top-module srr_tag_selftest_tb -GJournalDepth=$* -Mdir $(BUILD)/depth$* \
 	  -o srr_tag_selftest_tb >/dev/null
-	+$(MAKE) -s --no-print-directory -C $(BUILD)/depth$* -f Vsrr_tag_selftest_tb.mk >/dev/null
+	+$(MAKE) -s --no-print-directory -C $(BUILD)/depth$* -f Vsrr_tag_selftest_tb.mk \
+	  OPT_FAST=$(OPT_FAST) >/dev/null
 	@echo "tagselftest: running JournalDepth=$*"
 	set -o pipefail; $(BUILD)/depth$*/srr_tag_selftest_tb \
 	  +steps=$(ROOT)/dv/tests/cases/tag_selftest_steps.txt | tee $(BUILD)/depth$*/run.log
