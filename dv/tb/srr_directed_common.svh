@@ -332,6 +332,32 @@ task automatic check_logged(input string what, input logic [31:0] cause, input b
                            "%s: ERR_ADDR %08x, expected %08x", what, logged_address, address));
 endtask
 
+// Rollback of a tag error in open data: no escalation, cause 7 logged in open data with the
+// flipped word address, and one more tag rollback counted
+task automatic check_open_tag_rollback(input string what, input logic [31:0] flipped_address,
+                                       input logic [31:0] tag_rollbacks_before);
+  logic [31:0] info;
+  logic [31:0] logged_address;
+  logic [31:0] tag_rollbacks_after;
+  srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+  srr_tb_top.u_tests.read_register(RegErrInfo, info);
+  srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
+  srr_tb_top.u_tests.check(
+      (info & ErrInfoValid) != 0 && info[3:0] == TagParityCause[3:0] &&
+        (info & ErrInfoValidated) == 0,
+      $sformatf("%s: ERR_INFO %08x, expected cause %0d in open data", what, info, TagParityCause));
+  srr_tb_top.u_tests.check(logged_address == flipped_address, $sformatf(
+                           "%s: ERR_ADDR %08x, expected %08x", what, logged_address, flipped_address
+                           ));
+  srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_after);
+  srr_tb_top.u_tests.check(tag_rollbacks_after == tag_rollbacks_before + 1, $sformatf(
+                           "%s: CNT_RB_TAG %0d before the upset, %0d after",
+                           what,
+                           tag_rollbacks_before,
+                           tag_rollbacks_after
+                           ));
+endtask
+
 // AWs newly presented after a flag, and the first of them
 function automatic int unsigned writes_after(input longint unsigned flag, output string first);
   int unsigned count;

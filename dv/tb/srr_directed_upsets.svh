@@ -289,9 +289,6 @@ task automatic test_tag_open_vp();
     logic [31:0] address;
     logic [31:0] flipped_address;
     logic [31:0] tag_rollbacks_before;
-    logic [31:0] tag_rollbacks_after;
-    logic [31:0] info;
-    logic [31:0] logged_address;
     bit vp_taken;
     bit rolled;
     string flip_name;
@@ -380,25 +377,8 @@ task automatic test_tag_open_vp();
       rolled = discard_cycles[ctx].size() != discards_before;
     end
     srr_tb_top.wait_cycles(100);
-    srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
     srr_tb_top.u_tests.check(rolled, {what, ": no rollback"});
-    srr_tb_top.u_tests.read_register(RegErrInfo, info);
-    srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
-    srr_tb_top.u_tests.check(
-        (info & ErrInfoValid) != 0 && info[3:0] == TagParityCause[3:0] &&
-          (info & ErrInfoValidated) == 0,
-        $sformatf("%s: ERR_INFO %08x, expected cause %0d in open data", what, info, TagParityCause
-        ));
-    srr_tb_top.u_tests.check(
-        logged_address == flipped_address, $sformatf(
-        "%s: ERR_ADDR %08x, expected %08x", what, logged_address, flipped_address));
-    srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_after);
-    srr_tb_top.u_tests.check(tag_rollbacks_after == tag_rollbacks_before + 1, $sformatf(
-                             "%s: CNT_RB_TAG %0d before the upset, %0d after",
-                             what,
-                             tag_rollbacks_before,
-                             tag_rollbacks_after
-                             ));
+    check_open_tag_rollback(what, flipped_address, tag_rollbacks_before);
     if (srr_tb_top.reset_request) begin
       srr_tb_top.reset();
     end else begin
@@ -411,11 +391,15 @@ endtask
 // Upset of an open tag in the cycle in which a store of the ring lands. The store keeps the
 // entry it chose, so a coalesce lands in the flipped entry, and an allocation lands while
 // another open entry reads the store's word after its flip. The epoch rolls back in both cases.
+// In the last two variants a load of that word is presented in the landing cycle. It belongs to
+// the discarded epoch, so it is answered before the restart with data of no meaning.
 task automatic test_tag_open_land();
-  for (int variant = 0; variant < 4; variant++) begin
+  for (int variant = 0; variant < 6; variant++) begin
     srr_mode_e mode;
     int ctx;
+    int port;
     bit duplicate;
+    bit with_load;
     int slot;
     int ring;
     int unsigned waited;
@@ -428,28 +412,34 @@ task automatic test_tag_open_land();
     logic [31:0] flipped_address;
     logic [TagBits-1:0] tag_mask;
     logic [31:0] tag_rollbacks_before;
-    logic [31:0] tag_rollbacks_after;
-    logic [31:0] info;
-    logic [31:0] logged_address;
+    longint unsigned load_cycle;
+    longint unsigned discard_cycle;
+    int unsigned protocol_before;
     string flip_name;
     string what;
     mode = (variant % 2 == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
     ctx = (mode == MODE_SPLIT) ? 1 : 0;
+    port = (mode == MODE_SPLIT) ? ctx : 0;
     duplicate = variant >= 2;
-    if (duplicate) begin
+    with_load = variant >= 4;
+    if (with_load) begin
+      flip_name = "open tag flipped onto the word of an allocating store as it lands, a load of the word presented";
+    end else if (duplicate) begin
       flip_name = "open tag flipped onto the word of an allocating store as it lands";
     end else begin
       flip_name = "coalesce target flipped as the landing store writes it again";
     end
     what = $sformatf("tag_open_land: %s mode, %s", srr_tb_top.u_tests.mode_name(mode), flip_name);
     begin_case(what);
-    srr_tb_top.u_tests.prepare(mode, "t_merge", "t_merge", 256);
+    srr_tb_top.u_tests.prepare(mode, with_load ? "t_open_load" : "t_merge",
+                               with_load ? "t_open_load" : "t_merge", 256);
     srr_tb_top.u_mem.set_write_latency(100);
     srr_tb_top.u_mem.set_ready_percent(100);
     srr_tb_top.boot();
     srr_tb_top.wait_cycles(200);
     clear_error_log();
     srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_before);
+    protocol_before = srr_tb_top.u_core0.protocol_errors + srr_tb_top.u_core1.protocol_errors;
 
     // Find a store of the context landing in this cycle and the tag to flip
     slot = -1;
@@ -463,6 +453,11 @@ task automatic test_tag_open_land();
       if (!srr_tb_top.u_sites.store_landing(
               ring, store_address, allocate, store_slot
           ) || ring != ctx || allocate != duplicate) begin
+        continue;
+      end
+      if (with_load && !(srr_tb_top.dut_core_axi_req[port].ar_valid &&
+                         {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00} ==
+                         store_address)) begin
         continue;
       end
       if (!duplicate) begin
@@ -516,12 +511,19 @@ task automatic test_tag_open_land();
                             ));
     srr_tb_top.u_sites.flip_journal_tag(32'(slot), tag_mask);
 
-    // Count the open entries of the flipped word until the rollback discards them
+    // Count the open entries of the flipped word until the rollback discards them, and note
+    // when the load of that word is accepted
     most_open = 0;
     rolled = 1'b0;
     waited = 0;
+    load_cycle = 0;
+    discard_cycle = 0;
     while (!rolled && !srr_tb_top.reset_request && waited < 200) begin
       int unsigned open_entries;
+      if (with_load && load_cycle == 0 && srr_tb_top.dut_core_axi_req[port].ar_valid &&
+          srr_tb_top.dut_core_axi_rsp[port].ar_ready) begin
+        load_cycle = srr_tb_top.cycle;
+      end
       @(negedge srr_tb_top.clk);
       waited++;
       open_entries = 0;
@@ -542,6 +544,7 @@ task automatic test_tag_open_land();
     end
     srr_tb_top.u_tests.check(rolled, {what, ": no rollback"});
     if (rolled) begin
+      discard_cycle = discard_cycles[ctx][discards_before];
       @(negedge srr_tb_top.clk);
       srr_tb_top.u_tests.check(!srr_tb_top.u_sites.entry_occupied(32'(slot)), $sformatf(
                                "%s: entry %0d kept by the rollback", what, slot));
@@ -559,26 +562,27 @@ task automatic test_tag_open_land();
       end
     end
 
+    // The load of the word was accepted in the cycles that two open entries held it, and was
+    // answered before the restart (the core model flags a response owed at its restart)
+    if (with_load) begin
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: load of %08x accepted in cycle %0d, discard in cycle %0d",
+                              what,
+                              flipped_address,
+                              load_cycle,
+                              discard_cycle
+                              ));
+      srr_tb_top.u_tests.check(
+          load_cycle != 0 && load_cycle < discard_cycle, $sformatf(
+          "%s: the load was not accepted before the discard, case not reached", what));
+    end
+
     // Cause 7 in open data with the flipped address, and the program ends as the golden run
     srr_tb_top.wait_cycles(100);
-    srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
-    srr_tb_top.u_tests.read_register(RegErrInfo, info);
-    srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
+    check_open_tag_rollback(what, flipped_address, tag_rollbacks_before);
     srr_tb_top.u_tests.check(
-        (info & ErrInfoValid) != 0 && info[3:0] == TagParityCause[3:0] &&
-          (info & ErrInfoValidated) == 0,
-        $sformatf("%s: ERR_INFO %08x, expected cause %0d in open data", what, info, TagParityCause
-        ));
-    srr_tb_top.u_tests.check(
-        logged_address == flipped_address, $sformatf(
-        "%s: ERR_ADDR %08x, expected %08x", what, logged_address, flipped_address));
-    srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_after);
-    srr_tb_top.u_tests.check(tag_rollbacks_after == tag_rollbacks_before + 1, $sformatf(
-                             "%s: CNT_RB_TAG %0d before the upset, %0d after",
-                             what,
-                             tag_rollbacks_before,
-                             tag_rollbacks_after
-                             ));
+        srr_tb_top.u_core0.protocol_errors + srr_tb_top.u_core1.protocol_errors == protocol_before,
+        {what, ": a core saw a protocol error in the rollback"});
     if (srr_tb_top.reset_request) begin
       srr_tb_top.reset();
     end else begin
