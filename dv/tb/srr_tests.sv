@@ -1532,6 +1532,137 @@ module srr_tests;
   endtask
 
   // An error during a restore starts the beats again
+  // Random byte, halfword and word traffic over a few words with frequent VPs, so that loads
+  // take lanes from the open epoch, a validated entry and memory at once. Memory stalls, and the
+  // drain writes to the program's sink page are answered with an error response. The reference
+  // model checks every load answer and every memory write.
+  task automatic test_epoch_mix();
+    for (int round = 0; round < 2; round++) begin
+      srr_mode_e mode;
+      int unsigned interval;
+      int unsigned forces;
+      int unsigned stalls;
+      int unsigned responses;
+      longint unsigned split_before;
+      longint unsigned split_after;
+      longint unsigned mixed_before;
+      longint unsigned mixed_after;
+      int unsigned minimum;
+      int unsigned maximum;
+      longint unsigned count;
+      logic [1:0] sink_response;
+      logic [31:0] page;
+      logic [31:0] slverr_count;
+      logic [31:0] rollbacks;
+      logic [31:0] info;
+      logic [31:0] addr;
+      bit finished;
+      string what;
+      mode = (round == 0) ? MODE_LOCKSTEP : MODE_SPLIT;
+      interval = draw_range(16, 48);
+      sink_response = (draw() % 2 == 0) ? AxiRespSlverr : AxiRespDecerr;
+      what = $sformatf("epoch_mix: %s mode, interval %0d", mode_name(mode), interval);
+      note(what);
+      prepare(mode, "t_epoch_mix", "t_epoch_mix", interval);
+      srr_tb_top.u_mem.set_read_latency(2, draw_range(4, 20));
+      srr_tb_top.u_mem.set_write_latency(draw_range(20, 80));
+      srr_tb_top.u_mem.set_write_outstanding(draw_range(2, 8));
+      srr_tb_top.u_mem.set_ready_percent(draw_range(30, 70));
+      for (int core = 0; core < NumCores; core++) begin
+        if (mode == MODE_SPLIT || core == 0) begin
+          page = (srr_tb_top.entry_addr[core] + SlverrOffset) & 32'hFFFF_F000;
+          srr_tb_top.u_mem.set_error_range(2'(core), page, 32'h1000, sink_response);
+        end
+      end
+
+      // Loads of two entries, and of journal and memory, counted by the model
+      split_before = 0;
+      for (int load_class = 1; load_class <= 2; load_class++) begin
+        srr_tb_top.u_model.latency_report(load_class, minimum, maximum, count);
+        split_before += count;
+      end
+      srr_tb_top.u_model.latency_report(4, minimum, maximum, mixed_before);
+      srr_tb_top.boot();
+
+      // Forced VPs and write-address stalls at random times until every core is at halt
+      forces   = 0;
+      stalls   = 0;
+      finished = 1'b0;
+      fork
+        begin
+          while ((srr_tb_top.at_halt & srr_tb_top.running_cores()) !=
+                 srr_tb_top.running_cores() && !srr_tb_top.reset_request) begin
+            @(posedge srr_tb_top.clk);
+          end
+          finished = 1'b1;
+        end
+        begin
+          while (!finished) begin
+            srr_tb_top.wait_cycles(draw_range(10, 90));
+            if (finished || srr_tb_top.reset_request) begin
+              break;
+            end
+            if (draw() % 4 == 0) begin
+              srr_tb_top.u_mem.set_aw_hold(1'b1);
+              srr_tb_top.wait_cycles(draw_range(20, 200));
+              srr_tb_top.u_mem.set_aw_hold(1'b0);
+              stalls++;
+            end else begin
+              expect_write_okay(RegCommand, CommandForceVp, {what, ": FORCE_VP"});
+              forces++;
+            end
+          end
+        end
+      join
+      srr_tb_top.u_mem.set_aw_hold(1'b0);
+      finish_program();
+
+      // Error responses counted and logged, nothing rolled back
+      responses = srr_tb_top.u_mem.error_responses;
+      read_register(RegCntSlverr, slverr_count);
+      read_rollbacks(rollbacks);
+      read_register(RegErrInfo, info);
+      read_register(RegErrAddr, addr);
+      note($sformatf(
+           "%s: %0d forced VPs, %0d write stalls, %0d error responses, CNT_SLVERR %0d, ERR_INFO %08x at %08x",
+           what,
+           forces,
+           stalls,
+           responses,
+           slverr_count,
+           info,
+           addr
+           ));
+      check(responses != 0, {what, ": no drain write got an error response"});
+      check(slverr_count == responses, $sformatf(
+            "%s: CNT_SLVERR %0d, memory answered %0d", what, slverr_count, responses));
+      check(info[31] && info[3:0] == 4'(ERR_DRAIN_RESPONSE) && info[5], $sformatf(
+            "%s: ERR_INFO %08x, expected a drain response error", what, info));
+      page = (srr_tb_top.entry_addr[info[4]] + SlverrOffset) & 32'hFFFF_F000;
+      check(addr >= page && addr < page + 32'h1000, $sformatf(
+            "%s: ERR_ADDR %08x outside the sink page %08x", what, addr, page));
+      check(rollbacks == 0, $sformatf("%s: %0d rollbacks", what, rollbacks));
+
+      // The case was reached: loads with lanes from two entries, and from journal and memory
+      split_after = 0;
+      for (int load_class = 1; load_class <= 2; load_class++) begin
+        srr_tb_top.u_model.latency_report(load_class, minimum, maximum, count);
+        split_after += count;
+      end
+      srr_tb_top.u_model.latency_report(4, minimum, maximum, mixed_after);
+      note($sformatf(
+           "%s: %0d loads from two journal entries, %0d from journal and memory",
+           what,
+           split_after - split_before,
+           mixed_after - mixed_before
+           ));
+      check(split_after > split_before, {
+            what, ": no load took lanes from two journal entries, case not reached"});
+      check(mixed_after > mixed_before, {
+            what, ": no load took lanes from the journal and memory, case not reached"});
+    end
+  endtask
+
   task automatic test_restore_error();
     for (int mode = 0; mode < 2; mode++) begin
       int unsigned beats;
@@ -2109,6 +2240,10 @@ module srr_tests;
       "random":
       fork
         test_random();
+      join
+      "epoch_mix":
+      fork
+        test_epoch_mix();
       join
       "restore_error":
       fork
