@@ -200,8 +200,12 @@ task automatic test_retry_limit();
   end
 endtask
 
-// A core's parity input held high: the epoch rolls back up to RETRY_LIMIT times, then the block
-// escalates with the error logged and issues no write after the flag
+// A core's parity input held high. The rollback and every restart of its restore count once
+// each, errors flagged during the abort do not, and the error that finds the count at
+// RETRY_LIMIT escalates. The abort lasts until every core of the context has raised
+// core_halted_i, and the restore begins in the next cycle, so each error flagged from then on
+// up to the escalation flag is a restart. No core restarts, and no write issues after the
+// escalation flag.
 task automatic test_parity_stuck();
   srr_mode_e modes[4] = '{MODE_LOCKSTEP, MODE_LOCKSTEP, MODE_SPLIT, MODE_SPLIT};
   int cores[4] = '{0, 1, 1, 0};
@@ -210,19 +214,29 @@ task automatic test_parity_stuck();
     longint unsigned first_flag;
     longint unsigned flag;
     int unsigned limit;
+    int unsigned bound;
     int unsigned restarts_before[NumCores];
+    int unsigned counted;
+    int unsigned restore_restarts_seen;
+    longint unsigned acknowledge;
+    int unsigned early_writes;
     int core;
     int ctx;
     bit escalated;
+    string early_first;
+    string beat_list;
+    string acknowledge_list;
     logic [31:0] expected_cause;
     logic [31:0] info;
     logic [31:0] address;
     logic [31:0] count;
     logic [31:0] parity_rollbacks;
+    logic [31:0] all_rollbacks;
     string what;
     core = cores[variant];
     limit = limits[variant];
     ctx = (modes[variant] == MODE_SPLIT) ? core : 0;
+    bound = (limit == 0) ? 0 : limit + HeldErrorEscalationSlack;
     expected_cause = (limit == 0) ? RetryLimitCause : ParityCause;
     what = $sformatf(
         "parity_stuck: %s mode, parity of core%0d held high, RETRY_LIMIT %0d",
@@ -236,8 +250,19 @@ task automatic test_parity_stuck();
     start_with_writes(what, modes[variant], limit);
     clear_error_log();
     srr_tb_top.reg_write(RegErrCount, 32'h0);
+    srr_tb_top.u_tests.read_register(RollbackParity, parity_rollbacks);
+    srr_tb_top.u_tests.check(parity_rollbacks == 0, $sformatf(
+                             "%s: CNT_RB_PARITY %0d before the fault", what, parity_rollbacks));
+    rollbacks(all_rollbacks);
+    srr_tb_top.u_tests.check(all_rollbacks == 0, $sformatf(
+                             "%s: %0d rollbacks before the fault", what, all_rollbacks));
     @(negedge srr_tb_top.clk);
     restarts_before = restarts;
+    for (int index = 0; index < NumCores; index++) begin
+      beat_zero_cycles[index].delete();
+      first_abort_cycle[index]  = 0;
+      first_halted_cycle[index] = 0;
+    end
     first_flag = srr_tb_top.cycle + 1 + 64'(parity_delay(core));
     if (core == 0) begin
       srr_tb_top.u_core0.hold_parity_error(1'b1);
@@ -245,6 +270,14 @@ task automatic test_parity_stuck();
       srr_tb_top.u_core1.hold_parity_error(1'b1);
     end
     wait_escalation(400, escalated);
+
+    // No core restarts while the input is high
+    for (int index = 0; index < NumCores; index++) begin
+      srr_tb_top.u_tests.check(restarts[index] == restarts_before[index], $sformatf(
+                               "%s: core%0d restarted while the parity input was high", what, index
+                               ));
+    end
+    srr_tb_top.wait_cycles(2);
     srr_tb_top.u_core0.hold_parity_error(1'b0);
     srr_tb_top.u_core1.hold_parity_error(1'b0);
     srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
@@ -254,30 +287,79 @@ task automatic test_parity_stuck();
       continue;
     end
 
-    // Escalation on error RETRY_LIMIT + 1, one error per cycle from the first flag. The monitor
-    // sees the request at the edge after the one that raised it.
-    srr_tb_top.wait_cycles(2);
+    // Escalation within the bound from the first flag
     flag = reset_request_flag();
-    srr_tb_top.u_tests.note(
-        $sformatf(
-        "%s: first error flag in cycle %0d, escalation flag in cycle %0d", what, first_flag, flag));
-    srr_tb_top.u_tests.check(flag >= first_flag + 64'(limit), $sformatf(
-                             "%s: escalation flag %0d cycles after the first error flag, expected %0d",
+    early_writes = writes_after(first_flag, early_first) - writes_after(flag, early_first);
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: first error flag in cycle %0d, escalation flag in cycle %0d, %0d AWs presented between them",
+                            what,
+                            first_flag,
+                            flag,
+                            early_writes
+                            ));
+    srr_tb_top.u_tests.check(flag >= first_flag && flag <= first_flag + 64'(bound), $sformatf(
+                             "%s: escalation flag %0d cycles after the first error flag, the bound is %0d",
                              what,
                              flag - first_flag,
-                             limit
+                             bound
                              ));
-    srr_tb_top.u_tests.check(flag <= first_flag + 64'(limit), $sformatf(
-                             "%s: escalation after %0d errors, the limit allows at most %0d",
+
+    // Rollbacks from the counters, restore restarts from the abort acknowledge on the ports
+    srr_tb_top.u_tests.read_register(RollbackParity, parity_rollbacks);
+    rollbacks(all_rollbacks);
+    acknowledge = 0;
+    acknowledge_list = "";
+    beat_list = "";
+    for (int index = 0; index < NumCores; index++) begin
+      if (modes[variant] == MODE_LOCKSTEP || index == core) begin
+        if (first_halted_cycle[index] > acknowledge) begin
+          acknowledge = first_halted_cycle[index];
+        end
+        acknowledge_list = {
+          acknowledge_list,
+          $sformatf(
+              " core%0d abort %0d halted %0d",
+              index,
+              first_abort_cycle[index],
+              first_halted_cycle[index]
+          )
+        };
+        foreach (beat_zero_cycles[index][beat]) begin
+          beat_list = {beat_list, $sformatf(" %0d", beat_zero_cycles[index][beat])};
+        end
+      end
+    end
+    restore_restarts_seen = 0;
+    if (all_rollbacks != 0) begin
+      srr_tb_top.u_tests.check(acknowledge != 0 && flag > acknowledge, $sformatf(
+                               "%s: escalation flag %0d not after the abort acknowledge in cycle %0d",
+                               what,
+                               flag,
+                               acknowledge
+                               ));
+      if (acknowledge != 0 && flag > acknowledge) begin
+        restore_restarts_seen = int'(flag - acknowledge - 1);
+      end
+    end
+    counted = int'(all_rollbacks) + restore_restarts_seen + 1;
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s:%s, %0d rollbacks, %0d restore restarts, beat 0 in cycles%s",
+                            what,
+                            acknowledge_list,
+                            all_rollbacks,
+                            restore_restarts_seen,
+                            beat_list.len() != 0 ? beat_list : " none"
+                            ));
+    srr_tb_top.u_tests.check(counted == limit + 1, $sformatf(
+                             "%s: escalation on counted error %0d (%0d rollbacks, %0d restore restarts), expected on error %0d",
                              what,
-                             flag - first_flag + 1,
+                             counted,
+                             all_rollbacks,
+                             restore_restarts_seen,
                              limit + 1
                              ));
-    for (int index = 0; index < NumCores; index++) begin
-      srr_tb_top.u_tests.check(restarts[index] == restarts_before[index], $sformatf(
-                               "%s: core%0d restarted while the parity input was high", what, index
-                               ));
-    end
+    srr_tb_top.u_tests.check(parity_rollbacks == ((limit == 0) ? 32'd0 : 32'd1), $sformatf(
+                             "%s: CNT_RB_PARITY %0d", what, parity_rollbacks));
     if (limit != 0) begin
       srr_tb_top.u_tests.check(abort_rises[last_core(ctx)] != 0, {
                                what, ": no rollback before the escalation"});
@@ -296,9 +378,6 @@ task automatic test_parity_stuck();
     srr_tb_top.u_tests.read_register(RegErrCount, count);
     srr_tb_top.u_tests.check(count >= 32'(limit + 1), $sformatf(
                              "%s: ERR_COUNT %0d, expected at least %0d", what, count, limit + 1));
-    srr_tb_top.u_tests.read_register(RollbackParity, parity_rollbacks);
-    srr_tb_top.u_tests.check(parity_rollbacks == ((limit == 0) ? 32'd0 : 32'd1), $sformatf(
-                             "%s: CNT_RB_PARITY %0d", what, parity_rollbacks));
     reset_after_escalation(what);
     end_case(what, 0);
   end

@@ -10,6 +10,7 @@ module srr_directed_tests;
   import srr_tb_pkg::*;
 
   localparam int unsigned RecoveryBudget = 48;
+  localparam int unsigned HeldErrorEscalationSlack = 3;
   localparam int unsigned WaitLimit = 200000;
   localparam logic [6:0] LoadOpcode = 7'b0000011;
   localparam logic [31:0] RetryLimitCause = 32'(ERR_RETRY_LIMIT);
@@ -53,6 +54,9 @@ module srr_directed_tests;
   int unsigned abort_rises[NumCores];
   int unsigned beats_seen[NumCores];
   int unsigned restore_restarts[NumCores];
+  longint unsigned beat_zero_cycles[NumCores][$];
+  longint unsigned first_abort_cycle[NumCores];
+  longint unsigned first_halted_cycle[NumCores];
 
   // Last restore seen on each restore port
   logic [31:0] restore_words[NumCores][CheckpointWords];
@@ -182,7 +186,10 @@ module srr_directed_tests;
       abort_rises[core] = 0;
       beats_seen[core] = 0;
       restore_restarts[core] = 0;
-      finished_restores[core] = 0;
+      beat_zero_cycles[core].delete();
+      first_abort_cycle[core]  = 0;
+      first_halted_cycle[core] = 0;
+      finished_restores[core]  = 0;
     end
     recoveries = 0;
     worst_recovery = 0;
@@ -309,11 +316,21 @@ module srr_directed_tests;
         restore = srr_tb_top.dut_core_restore[core];
         if (restore.abort && !abort_q[core]) begin
           abort_rises[core]++;
+          if (first_abort_cycle[core] == 0) begin
+            first_abort_cycle[core] = now;
+          end
+        end
+        if (first_abort_cycle[core] != 0 && first_halted_cycle[core] == 0 &&
+            srr_tb_top.dut_core_halted[core]) begin
+          first_halted_cycle[core] = now;
         end
         abort_q[core] = restore.abort;
         if (restore.beat_valid) begin
           if (restore.beat_index_a == 0 && beats_seen[core] != 0) begin
             restore_restarts[core]++;
+          end
+          if (restore.beat_index_a == 0) begin
+            beat_zero_cycles[core].push_back(now);
           end
           beats_seen[core]++;
           restore_words[core][restore.beat_index_a] = restore.beat_value_a;
