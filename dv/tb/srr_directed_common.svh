@@ -195,6 +195,17 @@ function automatic void landing_step(input int ctx);
   end
 endfunction
 
+// Write COMMAND.FORCE_VP right behind every store accepted on core 0's port, until stopped
+task automatic force_behind_stores();
+  while (!landing_force_stop) begin
+    @(negedge srr_tb_top.clk);
+    if (!landing_force_stop && srr_tb_top.dut_core_axi_req[0].aw_valid &&
+        srr_tb_top.dut_core_axi_rsp[0].aw_ready && !srr_tb_top.reset_request) begin
+      srr_tb_top.reg_write(RegCommand, CommandForceVp);
+    end
+  end
+endtask
+
 // Every word of a program buffer written exactly once at memory
 task automatic check_written_once(input string what, input string hex, input string buffer,
                                   input int unsigned words);

@@ -484,7 +484,10 @@ task automatic test_lockstep_load_address();
 endtask
 
 // An error flagged one cycle after a VP whose closing stores are still landing in the journal.
-// The rollback discards only the next epoch, so the closing stores reach memory once.
+// The rollback discards only the next epoch, so the closing stores reach memory once. In
+// lockstep a store's commit reaches the aligned stream three cycles after its acceptance, which
+// leaves an interval VP time to let the store land, so the lockstep variants force a VP right
+// behind every store.
 task automatic test_landing_rollback();
   srr_mode_e modes[4] = '{MODE_LOCKSTEP, MODE_LOCKSTEP, MODE_SPLIT, MODE_SPLIT};
   int cores[4] = '{1, 0, 0, 1};
@@ -503,6 +506,7 @@ task automatic test_landing_rollback();
     string program_name;
     string buffer_name;
     int unsigned words;
+    bit forcing;
     logic [31:0] rollbacks_before;
     logic [31:0] rollbacks_after;
     string what;
@@ -511,6 +515,7 @@ task automatic test_landing_rollback();
     program_name = (modes[variant] == MODE_SPLIT) ? "t_fill" : "t_landing";
     buffer_name = (modes[variant] == MODE_SPLIT) ? "fill_buffer" : "landing_buffer";
     words = (modes[variant] == MODE_SPLIT) ? 600 : 480;
+    forcing = modes[variant] == MODE_LOCKSTEP;
     what = $sformatf(
         "landing_rollback: %s mode, parity on core%0d flagged one cycle after a VP",
         srr_tb_top.u_tests.mode_name(
@@ -524,17 +529,24 @@ task automatic test_landing_rollback();
     srr_tb_top.u_tests.prepare(modes[variant], program_name, program_name, 16);
     srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
     srr_tb_top.boot();
-    start  = srr_tb_top.cycle;
+    start = srr_tb_top.cycle;
     chosen = 0;
     waited = 0;
-    while (chosen == 0 && waited < WaitLimit && !srr_tb_top.at_halt[core]) begin
-      @(negedge srr_tb_top.clk);
-      waited++;
-      landing_step(ctx);
-      if (landing_seen.size() > 4 && landing_seen[$]) begin
-        chosen = landing_seen.size();
+    landing_force_stop = !forcing;
+    fork
+      force_behind_stores();
+      begin
+        while (chosen == 0 && waited < WaitLimit && !srr_tb_top.at_halt[core]) begin
+          @(negedge srr_tb_top.clk);
+          waited++;
+          landing_step(ctx);
+          if (landing_seen.size() > 4 && landing_seen[$]) begin
+            chosen = landing_seen.size();
+          end
+        end
+        landing_force_stop = 1'b1;
       end
-    end
+    join
     srr_tb_top.u_tests.check(
         chosen != 0, {what, ": no VP with a closing store still landing in the reference run"});
     if (chosen == 0) begin
@@ -561,18 +573,25 @@ task automatic test_landing_rollback();
     srr_tb_top.u_mem.set_seed(srr_tb_top.seed);
     rollbacks(rollbacks_before);
     srr_tb_top.boot();
-    start  = srr_tb_top.cycle;
+    start = srr_tb_top.cycle;
     raised = 1'b0;
     waited = 0;
-    while (waited < WaitLimit && !(raised && srr_tb_top.cycle > start + target)) begin
-      @(negedge srr_tb_top.clk);
-      waited++;
-      landing_step(ctx);
-      if (!raised && srr_tb_top.cycle + 1 + 64'(parity_delay(core)) == start + target + 1) begin
-        parity_now(core, flag_cycle);
-        raised = 1'b1;
+    landing_force_stop = !forcing;
+    fork
+      force_behind_stores();
+      begin
+        while (waited < WaitLimit && !(raised && srr_tb_top.cycle > start + target)) begin
+          @(negedge srr_tb_top.clk);
+          waited++;
+          landing_step(ctx);
+          if (!raised && srr_tb_top.cycle + 1 + 64'(parity_delay(core)) == start + target + 1) begin
+            parity_now(core, flag_cycle);
+            raised = 1'b1;
+          end
+        end
+        landing_force_stop = 1'b1;
       end
-    end
+    join
     srr_tb_top.u_tests.check(
         raised && flag_cycle == start + target + 1, $sformatf(
         "%s: flag in cycle %0d, VP of the reference run in %0d", what, flag_cycle, start + target));

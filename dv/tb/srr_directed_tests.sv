@@ -145,9 +145,11 @@ module srr_directed_tests;
   int unsigned landing_vps;
   bit landing_seen[$];
   logic [31:0] landing_words[$];
+  bit landing_force_stop;
 
   initial begin
     abort_q = '0;
+    landing_force_stop = 1'b1;
     disarm_checks();
   end
 
