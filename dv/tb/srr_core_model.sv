@@ -127,6 +127,7 @@ module srr_core_model
   int unsigned flip_commit_requests;
   int unsigned flip_commit_done;
   logic [CommitWidth-1:0] flip_commit_mask;
+  bit flip_commit_unprotected;
   int unsigned parity_requests;
   int unsigned parity_done;
   bit parity_hold;
@@ -152,7 +153,8 @@ module srr_core_model
 
   initial begin
     trace_enable = $test$plusargs("trace");
-    parity_hold  = 1'b0;
+    parity_hold = 1'b0;
+    flip_commit_unprotected = 1'b0;
   end
 
   // Fetch from the instruction memory; a missing word reads as an illegal instruction
@@ -772,7 +774,9 @@ module srr_core_model
       // The commit stage is parity protected, so a flipped record comes with the parity error
       if (retire_taken && flip_commit_requests != flip_commit_done) begin
         commit_q <= retire_record ^ flip_commit_mask;
-        parity_q <= 1'b1;
+        if (!flip_commit_unprotected) begin
+          parity_q <= 1'b1;
+        end
       end
       if (parity_requests != parity_done || parity_hold) begin
         parity_q <= 1'b1;
@@ -901,6 +905,15 @@ module srr_core_model
   // Flip the set bits of the next valid commit record
   task automatic flip_commit_bits(input logic [CommitWidth-1:0] mask);
     flip_commit_mask = mask;
+    flip_commit_unprotected = 1'b0;
+    flip_commit_requests++;
+  endtask
+
+  // Flip the set bits of the next valid record on its way out, past the parity check, so that
+  // only the lockstep compare can see it
+  task automatic flip_commit_output(input logic [CommitWidth-1:0] mask);
+    flip_commit_mask = mask;
+    flip_commit_unprotected = 1'b1;
     flip_commit_requests++;
   endtask
 

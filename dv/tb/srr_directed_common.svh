@@ -453,7 +453,7 @@ function automatic bit has_test(input string name);
   case (name)
     "landing_rollback", "parity_stuck", "device_behind_store", "drain_behind_store": return 1'b1;
     "vp_error", "restore_restart", "full_journal_error", "vp_register_write", "containment",
-          "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address",
+          "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address", "commit_mismatch",
           "device_order", "device_before_issue", "device_read_outstanding",
           "device_after_response", "device_after_commit", "device_forced_vp",
           "device_second_store", "drain_switch_error", "drain_device_pending",

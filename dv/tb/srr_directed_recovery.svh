@@ -638,3 +638,150 @@ task automatic test_landing_rollback();
     end_case(what, 1);
   end
 endtask
+
+// Lockstep: a commit record flipped past the core's parity check. The compare rolls back with
+// cause 1 and logs the PC of core 0's record of the compared pair.
+task automatic test_commit_mismatch();
+  int flipped_cores[3] = '{1, 0, 1};
+  string field_names[3] = '{"rd_value", "pc", "pc"};
+  int unsigned caught;
+  logic [31:0] earlier;
+  logic [31:0] later;
+  string what;
+  what = "commit_mismatch: sort, lockstep";
+  begin_case(what);
+  srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "sort", "", 256);
+  srr_tb_top.boot();
+  srr_tb_top.wait_cycles(800);
+  srr_tb_top.u_tests.read_register(RollbackCommit, earlier);
+  caught = 0;
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    srr_commit_t mask;
+    srr_commit_t leading;
+    srr_commit_t flipped;
+    srr_commit_t history[StaggerCycles+1];
+    longint unsigned flag_cycle;
+    int unsigned parity_before[NumCores];
+    int unsigned waited;
+    int core;
+    logic [31:0] info;
+    logic [31:0] address;
+    bit found;
+    bit restarted;
+    string step;
+    core = flipped_cores[attempt];
+    step = $sformatf("%s, %s of core%0d's record flipped", what, field_names[attempt], core);
+    if (srr_tb_top.at_halt[0]) begin
+      break;
+    end
+    clear_error_log();
+    parity_before[0] = srr_tb_top.u_core0.parity_raised;
+    parity_before[1] = srr_tb_top.u_core1.parity_raised;
+
+    // Request the flip of the next record of a running core
+    mask = '0;
+    if (field_names[attempt] == "pc") begin
+      mask.pc = 32'h0000_0100;
+    end else begin
+      mask.rd_value = 32'h0001_0000;
+    end
+    // Keep core 0's records of the last cycles, and wait until both cores run
+    history = '{default: '0};
+    waited  = 0;
+    while ((waited <= StaggerCycles || srr_tb_top.core_halted != 2'b00 ||
+            srr_tb_top.dut_core_restore[0].abort || srr_tb_top.dut_core_restore[0].halt) &&
+           waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+      for (int index = StaggerCycles; index > 0; index--) begin
+        history[index] = history[index-1];
+      end
+      history[0] = srr_tb_top.dut_core_commit[0];
+    end
+    if (core == 0) begin
+      srr_tb_top.u_core0.flip_commit_output(mask);
+    end else begin
+      srr_tb_top.u_core1.flip_commit_output(mask);
+    end
+
+    // Find the flipped record and core 0's record of its pair
+    found  = 1'b0;
+    waited = 0;
+    while (!found && waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+      for (int index = StaggerCycles; index > 0; index--) begin
+        history[index] = history[index-1];
+      end
+      history[0] = srr_tb_top.dut_core_commit[0];
+      if (core == 0 && srr_tb_top.u_core0.flip_commit_done == srr_tb_top.u_core0.flip_commit_requests) begin
+        found = 1'b1;
+        flipped = srr_tb_top.dut_core_commit[0];
+        leading = history[0];
+        flag_cycle = srr_tb_top.cycle + 1 + 64'(StaggerCycles);
+      end
+      if (core == 1 && srr_tb_top.u_core1.flip_commit_done == srr_tb_top.u_core1.flip_commit_requests) begin
+        found = 1'b1;
+        flipped = srr_tb_top.dut_core_commit[1];
+        leading = history[StaggerCycles];
+        flag_cycle = srr_tb_top.cycle + 1;
+      end
+    end
+    srr_tb_top.u_tests.check(found && flipped.valid && leading.valid, {
+                             step, ": no flipped record with a valid record of core 0 ahead"});
+    srr_tb_top.u_tests.check(
+        core == 0 || (leading.insn == flipped.insn && (leading.pc ^ flipped.pc) == mask.pc),
+        $sformatf(
+        "%s: core 0's record at pc %08x does not pair with core 1's at pc %08x",
+        step,
+        leading.pc,
+        flipped.pc
+        ));
+    if (!found) begin
+      break;
+    end
+    add_flag(0, flag_cycle);
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: record of pc %08x presented, core 0 record of the pair at pc %08x, flag in cycle %0d",
+                            step,
+                            flipped.pc,
+                            leading.pc,
+                            flag_cycle
+                            ));
+
+    // A rollback with cause 1, the leading PC in ERR_ADDR, and no parity input
+    wait_restart(0, 300, restarted);
+    srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {
+                             step, ": no rollback after the commit mismatch"});
+    srr_tb_top.u_tests.check(
+        srr_tb_top.u_core0.parity_raised == parity_before[0] &&
+            srr_tb_top.u_core1.parity_raised == parity_before[1],
+        {step, ": a parity input rose with the flip"});
+    srr_tb_top.u_tests.read_register(RegErrInfo, info);
+    srr_tb_top.u_tests.read_register(RegErrAddr, address);
+    srr_tb_top.u_tests.check(
+        (info & ErrInfoValid) != 0 && info[3:0] == CommitMismatchCause[3:0] &&
+            (info & (ErrInfoContext | ErrInfoValidated | ErrInfoUncorrectable)) == 0,
+        $sformatf(
+        "%s: ERR_INFO %08x, expected cause %0d of context 0 in open state",
+        step,
+        info,
+        CommitMismatchCause
+        ));
+    srr_tb_top.u_tests.check(
+        address == leading.pc, $sformatf(
+        "%s: ERR_ADDR %08x, expected %08x, the PC of core 0's record", step, address, leading.pc));
+    if (restarted) begin
+      caught++;
+    end
+    srr_tb_top.wait_cycles(600);
+  end
+  srr_tb_top.u_tests.check(caught == 3, $sformatf("%s: %0d of 3 flips rolled back", what, caught));
+  srr_tb_top.u_tests.finish_program();
+  srr_tb_top.u_tests.read_register(RollbackCommit, later);
+  srr_tb_top.u_tests.check(
+      later - earlier == caught, $sformatf(
+      "%s: CNT_RB_COMMIT rose by %0d for %0d errors", what, later - earlier, caught));
+  end_case(what, caught);
+endtask
+

@@ -17,7 +17,9 @@ module srr_directed_tests;
   localparam logic [31:0] SystemWindowCause = 32'(ERR_SYSTEM_WINDOW);
   localparam logic [31:0] AxiMismatchCause = 32'(ERR_AXI_MISMATCH);
   localparam logic [31:0] ParityCause = 32'(ERR_PARITY);
+  localparam logic [31:0] CommitMismatchCause = 32'(ERR_COMMIT_MISMATCH);
   localparam int unsigned DeviceSteps = 12;
+  localparam logic [11:0] RollbackCommit = 12'(RegCntRollback0 + 4 * 1);
   localparam logic [11:0] RollbackParity = 12'(RegCntRollback0 + 4 * 3);
   localparam logic [11:0] RollbackAxi = 12'(RegCntRollback0 + 4 * 2);
   localparam logic [11:0] RollbackTag = 12'(RegCntRollback0 + 4 * 7);
@@ -718,6 +720,10 @@ module srr_directed_tests;
       "lockstep_load_address":
       fork
         test_lockstep_load_address();
+      join
+      "commit_mismatch":
+      fork
+        test_commit_mismatch();
       join
       "device_order":
       fork

@@ -114,6 +114,7 @@ reported there with `srr_tb_top.error()`.
 | `flip_register_bits(int index, logic [31:0] mask)` | Flips the set bits of a register at the next edge |
 | `repair_register_bits(int index, logic [31:0] mask)` | Flips them back and clears the register's flipped mark |
 | `flip_commit(int bit_index)`, `flip_commit_bits(mask)` | Flips bits of the next valid commit record (bits of the packed `srr_commit_t`) and raises the parity error with it |
+| `flip_commit_output(mask)` | Flips bits of the next valid commit record after the commit stage's parity check, so that no parity error is raised and only the lockstep commit compare can see it |
 | `raise_parity_error()` | Pulses the parity-error output for one cycle |
 | `hold_parity_error(bit hold)` | Keeps the parity-error output high from the next edge on while `hold` is set, as a persistent fault would |
 | `register_corrupt(int index)` | The register was flipped and has not been written since |
