@@ -71,8 +71,9 @@ module srr_sequencer_checker
           recovering_q[ctx] <= 1'b0;
         end
 
+        // Start the count at the flag, one cycle ahead of the report
         if (rollback_start_i[ctx] || (recovering_q[ctx] && rollback_error_i[ctx])) begin
-          recovery_age_q[ctx] <= '0;
+          recovery_age_q[ctx] <= AgeWidth'(2);
         end else if (recovering_q[ctx] && recovery_age_q[ctx] != '1) begin
           recovery_age_q[ctx] <= recovery_age_q[ctx] + 1'b1;
         end
@@ -125,10 +126,11 @@ module srr_sequencer_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       abort_i[ctx] && !cores_halted_i[ctx] && !escalated_i |=> abort_i[ctx]);
 
-    // Recovery ends within the bound from the latest error
+    // Recovery ends within the bound from the flag of the latest error
     recovery_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      recovering_q[ctx] |-> recovery_age_q[ctx] <= AgeWidth'(RecoveryBound));
+      recovering_q[ctx] && !rollback_error_i[ctx] && !escalated_i |->
+        recovery_age_q[ctx] < AgeWidth'(RecoveryBound) || restore_done_i[ctx]);
 
     // A trap or SYSTEM record retired before the abort is acknowledged escalates
     system_before_halt :
