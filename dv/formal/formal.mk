@@ -1,18 +1,21 @@
 # Proofs with SymbiYosys, and the same properties as concurrent SVA in Verilator
 
 FORMAL_DIR   := dv/formal
-FORMAL_TASKS := fifo skid pending ring journal drain recovery
+FORMAL_TASKS := fifo skid pending ring journal_lockstep journal_split drain recovery
+FORMAL_COVERS := journal_lockstep_cover journal_split_cover drain_cover
 FORMAL_SIM   := $(BUILD)/formal/sim/srr_formal_sim
 FORMAL_RTL   := rtl/srr_pkg.sv rtl/srr_core_port_fifo.sv rtl/srr_mem_port_skid.sv \
-                rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv
+                rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv rtl/srr_clock_gate.sv \
+                rtl/srr_drain_lane.sv rtl/srr_drain.sv
 FORMAL_SRC   := $(FORMAL_DIR)/srr_formal_tracker.sv $(FORMAL_DIR)/srr_fifo_formal.sv $(FORMAL_DIR)/srr_skid_formal.sv \
                 $(FORMAL_DIR)/srr_pending_formal.sv $(FORMAL_DIR)/srr_ring_formal.sv \
-                $(FORMAL_DIR)/srr_formal_sim.sv
+                $(FORMAL_DIR)/srr_hsiao_dec_formal.sv $(FORMAL_DIR)/srr_drain_journal_model.sv \
+                $(FORMAL_DIR)/srr_drain_formal.sv $(FORMAL_DIR)/srr_formal_sim.sv
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_COVERS))
 
-formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
-	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed, SVA run passed"
+formal: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_COVERS)) formal-sim
+	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed, $(words $(FORMAL_COVERS)) cover runs reached every cover, SVA run passed"
 
 # An undecided or failed proof fails the target. The engine line tells an unbounded proof (abc
 # pdr) from a bounded one (smtbmc, to the depth in srr_proofs.sby).
@@ -26,6 +29,21 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@echo "formal: $* passed, $$(grep -o 'engine_0 ([a-z0-9 ]*) returned [A-Za-z]*' \
 	  $(BUILD)/formal/$*/logfile.txt | head -1), \
 	  $$(grep -o 'Elapsed process time.*' $(BUILD)/formal/$*/logfile.txt | head -1)"
+
+# A cover run fails when a cover is not reached within the depth of its task
+$(addprefix formal-,$(FORMAL_COVERS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: running $*"
+	@rm -rf $(BUILD)/formal/$*
+	cd $(FORMAL_DIR) && sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* > /dev/null 2>&1 || true
+	@sed -n 's/.*summary: *reached cover statement [a-z_]*\.\([a-z_]*\) at *step \([0-9]*\)/formal: $* reached \1 at cycle \2/p' \
+	  $(BUILD)/formal/$*/logfile.txt
+	@sed -n 's/.*summary: *\(srr_[a-z_]*\.[a-z_]*\) at.*/formal: $* did not reach \1/p' $(BUILD)/formal/$*/logfile.txt
+	@grep -q '^PASS' $(BUILD)/formal/$*/status && \
+	  ! grep -q 'nreached cover' $(BUILD)/formal/$*/logfile.txt || \
+	  { echo "formal: $* left a cover unreached or did not finish"; tail -5 $(BUILD)/formal/$*/logfile.txt; exit 1; }
+	@echo "formal: $* reached every cover, $$(grep -o 'Elapsed process time.*' \
+	  $(BUILD)/formal/$*/logfile.txt | head -1)"
 
 $(FORMAL_SIM): $(FORMAL_RTL) $(FORMAL_SRC) $(FORMAL_DIR)/srr_formal_defs.svh
 	@mkdir -p $(BUILD)/formal/sim

@@ -1,4 +1,4 @@
-// Drain of validated stores
+// Drain of validated entries
 
 `include "srr_formal_defs.svh"
 
@@ -7,136 +7,109 @@ module srr_drain_formal
 #(
     parameter int unsigned JournalDepth = 4
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input srr_mode_e                           mode_i,
-    input logic      [OccupancyWidth-1:0]      watermark_i,
-    input logic      [      NumCores-1:0]      req_valid_i,
-    input logic      [               1:0]      device_word_i,
-    input logic      [      NumCores-1:0]      req_word_i,
-    input srr_strb_t [      NumCores-1:0]      req_strb_i,
-    input logic      [      NumCores-1:0]      reserve_i,
-    input logic      [      NumCores-1:0][1:0] req_token_i,
-    input logic                                drain_stop_i,
-    input logic                                aw_ready_i,
-    input logic                                w_ready_i,
-    input logic                                b_valid_i,
-    input logic      [               1:0]      b_resp_i,
-    input logic      [   NumContexts-1:0]      validate_i,
-    input logic      [   NumContexts-1:0]      discard_i
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input srr_mode_e                                 mode_i,
+    input logic              [ NumContexts-1:0]      validate_i,
+    input logic              [ NumContexts-1:0][2:0] validate_count_i,
+    input srr_journal_info_t [JournalDepth-1:0]      entry_i,
+    input logic              [    NumBanks-1:0]      grant_i,
+    input logic              [ NumContexts-1:0]      hold_i,
+    input logic                                      drain_stop_i,
+    input logic                                      aw_ready_i,
+    input logic                                      w_ready_i,
+    input logic                                      b_valid_i,
+    input logic              [             1:0]      b_resp_i
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
-  localparam int unsigned OwedWidth = $clog2(PortQueueDepth + 1);
-  localparam int unsigned WriteCountWidth = 5;
-  localparam logic [1:0] TokenNone = 2'd0;
-  localparam logic [1:0] TokenFirst = 2'd1;
-  localparam logic [1:0] TokenSecond = 2'd2;
+  localparam int unsigned MarkWidth = 4;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueCountWidth = QueueIndexWidth + 1;
+  localparam int unsigned LengthWidth = 3;
 
-  typedef enum logic [1:0] {
-    TRACK_NONE,
-    TRACK_OPEN,
-    TRACK_VALIDATED,
-    TRACK_DISCARDED
-  } track_e;
+  // Write address taken by memory and waiting for its beats
+  typedef struct packed {
+    srr_word_addr_t         word_addr;
+    logic [LengthWidth-1:0] length;
+    logic                   device;
+  } address_t;
 
-  srr_config_t                                         cfg;
-  srr_mem_req_t      [    NumCores-1:0]                port_req;
-  logic              [    NumCores-1:0]                port_ready;
-  logic              [    NumCores-1:0]                store_space;
-  logic              [    NumCores-1:0]                core_ring;
-  logic              [    NumCores-1:0]                dispatch_store;
-  logic              [    NumCores-1:0][OwedWidth-1:0] owed_q;
-  logic              [    NumCores-1:0]                device_held_q;
-  logic              [    NumCores-1:0]                dispatch_device;
-  srr_tag_t          [JournalDepth-1:0]                tags;
-  srr_ring_t         [ NumContexts-1:0]                rings;
-  logic              [ NumContexts-1:0]                free_hold;
-  logic              [ NumContexts-1:0]                insert_idle;
-  logic              [ NumContexts-1:0]                decode_busy;
-  logic              [ NumContexts-1:0]                ports_idle;
-  logic              [ NumContexts-1:0]                ring_active;
-  logic              [ NumContexts-1:0]                squash_q;
-  logic              [ NumContexts-1:0]                journal_empty;
-  logic              [    NumBanks-1:0]                drain_read_valid;
-  srr_slot_t         [    NumBanks-1:0]                drain_read_slot;
-  logic              [    NumBanks-1:0]                drain_read_grant;
-  logic              [    NumBanks-1:0]                drain_read_data_valid;
-  srr_journal_code_t [    NumBanks-1:0]                drain_read_code;
-  logic              [ NumContexts-1:0]                free_valid;
-  logic              [ NumContexts-1:0][          2:0] free_count;
-  logic                                                aw_valid;
-  srr_axi_ax_t                                         aw;
-  logic                                                w_valid;
-  srr_axi_w_t                                          w;
-  logic                                                b_ready;
+  // Write whose beats are all taken, waiting for its B
+  typedef struct packed {
+    logic                   ring;
+    logic [LengthWidth-1:0] length;
+    logic                   device;
+  } response_t;
 
-  // Word addresses 0 and 1 are enough for two stores to meet. Forwarding stays idle, since the
-  // journal proof covers loads, and data bytes are zero except in the two marked stores.
-  for (genvar core = 0; core < NumCores; core++) begin : g_request
-    assign port_req[core] = '{
-            write: 1'b1,
-            device: device_word_i[req_word_i[core]],
-            word_addr: WordAddrWidth'(req_word_i[core]),
-            data: {StrbWidth{6'd0, req_token_i[core]}},
-            strb: req_strb_i[core]
-        };
-    assign core_ring[core] = (mode_i == MODE_SPLIT) ? 1'(core) : 1'b0;
-    assign dispatch_store[core] = req_valid_i[core] && port_ready[core];
-    assign dispatch_device[core] = dispatch_store[core] && device_word_i[req_word_i[core]];
-  end
+  srr_config_t                               cfg;
+  srr_tag_t          [JournalDepth-1:0]      tags;
+  srr_ring_t         [ NumContexts-1:0]      rings;
+  srr_journal_info_t [JournalDepth-1:0]      entries;
+  logic              [JournalDepth-1:0]      validated;
+  srr_slot_t         [ NumContexts-1:0]      position_mask;
+  logic              [    NumBanks-1:0]      read_valid;
+  srr_slot_t         [    NumBanks-1:0]      read_slot;
+  logic              [    NumBanks-1:0]      read_grant;
+  logic              [    NumBanks-1:0]      read_data_valid;
+  srr_journal_code_t [    NumBanks-1:0]      read_code;
+  logic              [ NumContexts-1:0]      free_valid;
+  logic              [ NumContexts-1:0][2:0] free_count;
+  logic              [ NumContexts-1:0]      free_hold;
+  logic                                      aw_valid;
+  srr_axi_ax_t                               aw;
+  logic                                      w_valid;
+  srr_axi_w_t                                w;
+  logic                                      b_ready;
+
+  srr_journal_info_t [JournalDepth-1:0]      entry;
 
   always_comb begin
     cfg = '0;
     cfg.mode = mode_i;
-    cfg.watermark = watermark_i;
   end
 
-  srr_journal #(
-      .JournalDepth(JournalDepth)
-  ) u_journal (
-      .clk_i                            (clk_i),
-      .rst_ni                           (rst_ni),
-      .cfg_i                            (cfg),
-      .port_journal_req_valid_i         (req_valid_i),
-      .port_journal_req_i               (port_req),
-      .journal_port_req_ready_o         (port_ready),
-      .journal_port_store_space_o       (store_space),
-      .port_journal_store_reserve_i     (reserve_i),
-      .journal_forward_lookup_valid_o   (),
-      .journal_forward_lookup_o         (),
-      .journal_forward_lookup_match_o   (),
-      .journal_forward_closing_o        (),
-      .forward_journal_lookup_ready_i   (1'b1),
-      .forward_journal_read_valid_i     ('0),
-      .forward_journal_read_slot_i      ('0),
-      .journal_forward_read_grant_o     (),
-      .journal_forward_read_data_valid_o(),
-      .journal_forward_read_code_o      (),
-      .forward_journal_slot_hold_i      ('0),
-      .drain_journal_read_valid_i       (drain_read_valid),
-      .drain_journal_read_slot_i        (drain_read_slot),
-      .journal_drain_read_grant_o       (drain_read_grant),
-      .journal_drain_read_data_valid_o  (drain_read_data_valid),
-      .journal_drain_read_code_o        (drain_read_code),
-      .drain_journal_free_valid_i       (free_valid),
-      .drain_journal_free_count_i       (free_count),
-      .journal_drain_free_hold_o        (free_hold),
-      .journal_tags_o                   (tags),
-      .journal_rings_o                  (rings),
-      .seq_journal_validate_i           (validate_i),
-      .seq_journal_discard_i            (discard_i),
-      .journal_seq_insert_idle_o        (insert_idle),
-      .journal_seq_decode_busy_o        (decode_busy),
-      .journal_seq_watermark_o          (),
-      .journal_seq_empty_o              (journal_empty),
-      .journal_seq_error_o              (),
-      .apb_journal_selftest_i           ('0),
-      .journal_apb_selftest_merge_o     (),
-      .journal_apb_selftest_repair_o    (),
-      .apb_journal_tag_start_i          (1'b0),
-      .journal_apb_tag_status_o         (),
-      .journal_apb_occupancy_o          ()
+  // Keep the proof to the entry bits that a decision of the drain reads. The drain never looks
+  // at data beyond the marks, and the low 11 address bits already cross a page.
+  for (genvar slot = 0; slot < JournalDepth; slot++) begin : g_entry
+`ifdef FORMAL
+    assign entry[slot] = '{
+            word_addr: WordAddrWidth'(entry_i[slot].word_addr[PageWordAddrWidth:0]),
+            mask: entry_i[slot].mask,
+            device: entry_i[slot].device,
+            data: '0
+        };
+`else
+    assign entry[slot] = entry_i[slot];
+`endif
+  end
+
+  srr_drain_journal_model #(
+      .JournalDepth(JournalDepth),
+      .MarkWidth   (MarkWidth)
+  ) u_model (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mode_i           (mode_i),
+      .validate_i       (validate_i),
+      .validate_count_i (validate_count_i),
+      .entry_i          (entry),
+      .grant_i          (grant_i),
+      .hold_i           (hold_i),
+      .read_valid_i     (read_valid),
+      .read_slot_i      (read_slot),
+      .read_grant_o     (read_grant),
+      .read_data_valid_o(read_data_valid),
+      .read_code_o      (read_code),
+      .free_valid_i     (free_valid),
+      .free_count_i     (free_count),
+      .free_hold_o      (free_hold),
+      .tags_o           (tags),
+      .rings_o          (rings),
+      .entries_o        (entries),
+      .validated_o      (validated),
+      .position_mask_o  (position_mask)
   );
 
   srr_drain #(
@@ -147,11 +120,11 @@ module srr_drain_formal
       .cfg_i                          (cfg),
       .journal_tags_i                 (tags),
       .journal_rings_i                (rings),
-      .drain_journal_read_valid_o     (drain_read_valid),
-      .drain_journal_read_slot_o      (drain_read_slot),
-      .journal_drain_read_grant_i     (drain_read_grant),
-      .journal_drain_read_data_valid_i(drain_read_data_valid),
-      .journal_drain_read_code_i      (drain_read_code),
+      .drain_journal_read_valid_o     (read_valid),
+      .drain_journal_read_slot_o      (read_slot),
+      .journal_drain_read_grant_i     (read_grant),
+      .journal_drain_read_data_valid_i(read_data_valid),
+      .journal_drain_read_code_i      (read_code),
       .drain_journal_free_valid_o     (free_valid),
       .drain_journal_free_count_o     (free_count),
       .journal_drain_free_hold_i      (free_hold),
@@ -172,283 +145,247 @@ module srr_drain_formal
       .drain_apb_selftest_o           ()
   );
 
-  // Count the stores each port has reserved and not yet handed to the journal. A squash of the
-  // context empties the port queue in the discard cycle.
-  for (genvar core = 0; core < NumCores; core++) begin : g_port
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        owed_q[core] <= '0;
-      end else if (discard_i[core_ring[core]]) begin
-        owed_q[core] <= '0;
-      end else begin
-        owed_q[core] <= owed_q[core] + OwedWidth'(reserve_i[core]) -
-            OwedWidth'(dispatch_store[core]);
-      end
-    end
-
-    // Hold stores behind an open device store until its VP or discard
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        device_held_q[core] <= 1'b0;
-      end else if (validate_i[core_ring[core]] || discard_i[core_ring[core]]) begin
-        device_held_q[core] <= 1'b0;
-      end else if (dispatch_device[core]) begin
-        device_held_q[core] <= 1'b1;
-      end
-    end
-  end
-
-  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_context
-    assign ring_active[ring] = (mode_i == MODE_SPLIT) || (ring == 0);
-
-    // Keep the ports of a discarded ring squashed until the journal has applied the discard.
-    // The squash of a rollback lasts until the restart, far longer.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        squash_q[ring] <= 1'b0;
-      end else begin
-        squash_q[ring] <= discard_i[ring] || (squash_q[ring] && u_journal.discard_pending_q[ring]);
-      end
-    end
-    assign ports_idle[ring] = (core_ring[0] != 1'(ring) || owed_q[0] == '0) &&
-        (core_ring[1] != 1'(ring) || owed_q[1] == '0);
-  end
-
-
-  // Count writes from AW and last beat to B
-  logic                       aw_take;
-  logic                       w_take;
-  logic                       b_take;
-  logic [WriteCountWidth-1:0] aw_count_q;
-  logic [WriteCountWidth-1:0] last_count_q;
-  logic [WriteCountWidth-1:0] b_count_q;
-  logic [WriteCountWidth-1:0] writes_done;
-  logic                       b_held_q;
-  logic [                1:0] b_resp_q;
+  logic aw_take;
+  logic w_take;
+  logic b_take;
 
   assign aw_take = aw_valid && aw_ready_i;
-  assign w_take = w_valid && w_ready_i;
-  assign b_take = b_valid_i && b_ready;
-  assign writes_done = ((aw_count_q < last_count_q) ? aw_count_q : last_count_q) - b_count_q;
+  assign w_take  = w_valid && w_ready_i;
+  assign b_take  = b_valid_i && b_ready;
+
+  // Addresses taken by memory, in order, until their last beat
+  address_t          [     QueueDepth-1:0]                     address_q;
+  logic              [QueueIndexWidth-1:0]                     address_read_q;
+  logic              [QueueCountWidth-1:0]                     address_count_q;
+  logic                                                        presented_done_q;
+  address_t                                                    presented;
+  address_t                                                    burst;
+  logic                                                        burst_queued;
+  logic                                                        address_push;
+  logic                                                        address_pop;
+
+  // Bursts whose beats are all taken, in order, until their B
+  response_t         [     QueueDepth-1:0]                     response_q;
+  logic              [QueueIndexWidth-1:0]                     response_read_q;
+  logic              [QueueCountWidth-1:0]                     response_count_q;
+  logic              [QueueCountWidth-1:0]                     writes_done;
+  response_t                                                   response_head;
+
+  // Beats of each ring taken by memory and acknowledged, counted from the ring head
+  logic              [    NumContexts-1:0][OccupancyWidth-1:0] sent_q;
+  logic              [    NumContexts-1:0][OccupancyWidth-1:0] acknowledged_q;
+  logic              [    LengthWidth-1:0]                     beat_q;
+  logic                                                        burst_ring_q;
+  logic                                                        device_outstanding_q;
+  logic                                                        address_waited_q;
+
+  // The beat and the entry it must carry
+  logic                                                        beat_ring;
+  srr_slot_t                                                   beat_position;
+  srr_slot_t                                                   beat_slot;
+  srr_journal_info_t                                           beat_entry;
+  logic                                                        beat_last;
+
+  assign presented = '{
+          word_addr: aw.addr[AddrWidth-1:2],
+          length: LengthWidth'(aw.len) + LengthWidth'(1),
+          device: aw.cache == AxiCacheDevice
+      };
+  assign burst_queued = address_count_q != '0;
+  assign burst = burst_queued ? address_q[address_read_q] : presented;
+  assign beat_last = beat_q + LengthWidth'(1) == burst.length;
+  assign address_push = aw_take && !presented_done_q;
+  assign address_pop = w_take && beat_last && (burst_queued || address_push);
+
+  assign beat_ring = w.data[0];
+  assign beat_position = (rings[beat_ring].head + SlotWidth'(sent_q[beat_ring])) &
+      position_mask[beat_ring];
+  assign beat_slot = srr_ring_slot(mode_i, beat_ring, beat_position);
+  assign beat_entry = entries[beat_slot[SlotBits-1:0]];
+
+  assign response_head = response_q[response_read_q];
+  assign writes_done = response_count_q - QueueCountWidth'(presented_done_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_count_q <= '0;
-      last_count_q <= '0;
-      b_count_q <= '0;
-      b_held_q <= 1'b0;
-      b_resp_q <= '0;
+      address_q <= '0;
+      address_read_q <= '0;
+      address_count_q <= '0;
+      presented_done_q <= 1'b0;
     end else begin
-      aw_count_q <= aw_count_q + WriteCountWidth'(aw_take);
-      last_count_q <= last_count_q + WriteCountWidth'(w_take && w.last);
-      b_count_q <= b_count_q + WriteCountWidth'(b_take);
-      b_held_q <= b_valid_i && !b_ready;
-      b_resp_q <= b_resp_i;
-    end
-  end
+      if (address_push) begin
+        address_q[address_read_q+QueueIndexWidth'(address_count_q)] <= presented;
+      end
+      if (address_pop && burst_queued) begin
+        address_read_q <= address_read_q + QueueIndexWidth'(1);
+      end
+      address_count_q <= address_count_q + QueueCountWidth'(address_push) -
+          QueueCountWidth'(address_pop);
 
-  // Follow the two marked stores from the port to memory
-  logic      [NumCores-1:0] dispatch_first;
-  logic      [NumCores-1:0] dispatch_second;
-  track_e                   first_state_q;
-  track_e                   second_state_q;
-  logic                     first_ring_q;
-  logic                     first_word_q;
-  logic                     first_device_q;
-  srr_strb_t                first_lanes_q;
-  srr_strb_t                second_lanes_q;
-  logic                     second_word_q;
-  logic                     second_device_q;
-  logic                     second_allocated_q;
-  logic                     first_seen_q;
-  logic                     second_seen_q;
-  srr_strb_t                first_hit;
-  srr_strb_t                second_hit;
-  srr_strb_t                first_overwrite;
-  srr_strb_t                second_overwrite;
-  logic                     first_ring_discard;
-  logic                     first_ring_validate;
-
-  for (genvar core = 0; core < NumCores; core++) begin : g_mark
-    assign dispatch_first[core]  = dispatch_store[core] && req_token_i[core] == TokenFirst;
-    assign dispatch_second[core] = dispatch_store[core] && req_token_i[core] == TokenSecond;
-  end
-
-  // Find the lanes of a marked store that a later store of its word and epoch replaces
-  always_comb begin
-    first_overwrite  = '0;
-    second_overwrite = '0;
-    for (int core = 0; core < int'(NumCores); core++) begin
-      if (dispatch_store[core] && core_ring[core] == first_ring_q &&
-          !device_word_i[req_word_i[core]]) begin
-        if (req_word_i[core] == first_word_q && req_token_i[core] != TokenFirst) begin
-          first_overwrite |= req_strb_i[core];
-        end
-        if (req_word_i[core] == second_word_q && req_token_i[core] != TokenSecond) begin
-          second_overwrite |= req_strb_i[core];
-        end
+      // Note a burst that finished its beats before memory took its address
+      if (aw_take) begin
+        presented_done_q <= 1'b0;
+      end else if (w_take && beat_last && !burst_queued) begin
+        presented_done_q <= 1'b1;
       end
     end
   end
-
-  // Find the marked bytes in every beat that memory takes
-  for (genvar lane = 0; lane < StrbWidth; lane++) begin : g_lane
-    assign first_hit[lane]  = w_take && w.strb[lane] && w.data[lane*8+:8] == 8'(TokenFirst);
-    assign second_hit[lane] = w_take && w.strb[lane] && w.data[lane*8+:8] == 8'(TokenSecond);
-  end
-
-  assign first_ring_discard  = discard_i[first_ring_q];
-  assign first_ring_validate = validate_i[first_ring_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_state_q <= TRACK_NONE;
-      second_state_q <= TRACK_NONE;
-      first_ring_q <= 1'b0;
-      first_word_q <= 1'b0;
-      first_device_q <= 1'b0;
-      first_lanes_q <= '0;
-      second_word_q <= 1'b0;
-      second_device_q <= 1'b0;
-      second_lanes_q <= '0;
-      second_allocated_q <= 1'b0;
-      first_seen_q <= 1'b0;
-      second_seen_q <= 1'b0;
+      response_q <= '0;
+      response_read_q <= '0;
+      response_count_q <= '0;
     end else begin
-      if (|dispatch_first) begin
-        first_state_q  <= discard_i[core_ring[dispatch_first[1]]] ? TRACK_DISCARDED : TRACK_OPEN;
-        first_ring_q   <= core_ring[dispatch_first[1]];
-        first_word_q   <= req_word_i[dispatch_first[1]];
-        first_device_q <= device_word_i[req_word_i[dispatch_first[1]]];
-        first_lanes_q  <= req_strb_i[dispatch_first[1]];
-      end else if (first_state_q == TRACK_OPEN) begin
-        if (first_ring_discard) begin
-          first_state_q <= TRACK_DISCARDED;
-        end else if (first_ring_validate) begin
-          first_state_q <= TRACK_VALIDATED;
-        end else if (!first_device_q) begin
-          first_lanes_q <= first_lanes_q & ~first_overwrite;
-        end
+      if (w_take && beat_last) begin
+        response_q[response_read_q+QueueIndexWidth'(response_count_q)] <= '{
+            ring: beat_ring,
+            length: burst.length,
+            device: burst.device
+        };
       end
+      if (b_take) begin
+        response_read_q <= response_read_q + QueueIndexWidth'(1);
+      end
+      response_count_q <= response_count_q + QueueCountWidth'(w_take && beat_last) -
+          QueueCountWidth'(b_take);
+    end
+  end
 
-      if (|dispatch_second) begin
-        second_state_q  <= first_ring_discard ? TRACK_DISCARDED : TRACK_OPEN;
-        second_word_q   <= req_word_i[dispatch_second[1]];
-        second_device_q <= device_word_i[req_word_i[dispatch_second[1]]];
-        second_lanes_q  <= req_strb_i[dispatch_second[1]];
-      end else if (second_state_q == TRACK_OPEN) begin
-        if (first_ring_discard) begin
-          second_state_q <= TRACK_DISCARDED;
-        end else if (first_ring_validate) begin
-          second_state_q <= TRACK_VALIDATED;
-        end else if (!second_device_q) begin
-          second_lanes_q <= second_lanes_q & ~second_overwrite;
-        end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+      acknowledged_q <= '0;
+      beat_q <= '0;
+      burst_ring_q <= 1'b0;
+      device_outstanding_q <= 1'b0;
+      address_waited_q <= 1'b0;
+    end else begin
+      address_waited_q <= aw_valid && !aw_take;
+      for (int ring = 0; ring < int'(NumContexts); ring++) begin
+        sent_q[ring] <= sent_q[ring] + OccupancyWidth'(w_take && beat_ring == 1'(ring)) -
+            (free_valid[ring] ? OccupancyWidth'(free_count[ring]) : '0);
+        acknowledged_q[ring] <= acknowledged_q[ring] +
+            ((b_take && response_head.ring == 1'(ring)) ?
+            OccupancyWidth'(response_head.length) : '0) -
+            (free_valid[ring] ? OccupancyWidth'(free_count[ring]) : '0);
       end
-
-      // Note whether the second store took an entry of its own
-      if (u_journal.match_store_go && u_journal.match_q.data[7:0] == 8'(TokenSecond)) begin
-        second_allocated_q <= u_journal.decide_allocate;
+      if (w_take) begin
+        beat_q <= beat_last ? '0 : beat_q + LengthWidth'(1);
+        burst_ring_q <= beat_ring;
       end
-
-      if (|first_hit) begin
-        first_seen_q <= 1'b1;
-      end
-      if (|second_hit) begin
-        second_seen_q <= 1'b1;
+      if (aw_take && presented.device) begin
+        device_outstanding_q <= 1'b1;
+      end else if (b_take && response_head.device) begin
+        device_outstanding_q <= 1'b0;
       end
     end
   end
 
-  // Keep to what the ports, the sequencer and memory promise
+  // Keep to what the journal and memory promise
 `ifdef FORMAL
-  logic mode_first_q = 1'b1;
-  srr_mode_e mode_held_q;
-
-  logic [1:0] device_word_held_q;
+  logic            mode_first_q = 1'b1;
+  srr_mode_e       mode_held_q;
+  logic            b_held_q;
+  logic      [1:0] b_resp_q;
 
   always_ff @(posedge clk_i) begin
     mode_first_q <= 1'b0;
     mode_held_q <= mode_i;
-    device_word_held_q <= device_word_i;
+    b_held_q <= b_valid_i && !b_ready;
+    b_resp_q <= b_resp_i;
   end
 
-  // The mode and the device regions change only in the configuration window, with the journal
-  // empty, so they are held for the whole trace
   always_comb begin
+    // The mode changes only with the journal empty, so it is held for the whole trace
     if (!mode_first_q) begin
       assume (mode_i == mode_held_q);
-      assume (device_word_i == device_word_held_q);
-    end
-    for (int core = 0; core < int'(NumCores); core++) begin
-      // A port reserves with space only, keeps its queue depth and is silent while squashed
-      assume (!reserve_i[core] || (store_space[core] && !discard_i[core_ring[core]] &&
-                                   !squash_q[core_ring[core]] &&
-                                   owed_q[core] != OwedWidth'(PortQueueDepth)));
-      assume (!req_valid_i[core] || !squash_q[core_ring[core]]);
-      assume (!req_valid_i[core] || owed_q[core] != '0);
-      // No store is accepted behind an open device store
-      assume (!(req_valid_i[core] && device_word_i[req_word_i[core]]) ||
-              (owed_q[core] == OwedWidth'(1) && !reserve_i[core]));
-      assume (!reserve_i[core] || !device_held_q[core]);
-      // In lockstep core 1's requests are compared, not served
-      assume (mode_i == MODE_SPLIT || core == 0 || (!req_valid_i[core] && !reserve_i[core]));
-    end
-    for (int ring = 0; ring < int'(NumContexts); ring++) begin
-      // A VP needs every store decided and no open decode, and never meets a discard
-      assume (!validate_i[ring] || (ports_idle[ring] && insert_idle[ring] &&
-                                    !decode_busy[ring] && !discard_i[ring] && !squash_q[ring]));
-      assume (ring_active[ring] || (!validate_i[ring] && !discard_i[ring]));
     end
 
-    // Memory answers a write once its AW and last beat are in, and holds B until it is taken
+    // A VP validates the landed entries of its ring, which fit in the ring
+    for (int ring = 0; ring < int'(NumContexts); ring++) begin
+      assume (!validate_i[ring] || (validate_count_i[ring] != '0 &&
+              rings[ring].validated_count + OccupancyWidth'(validate_count_i[ring]) <=
+              OccupancyWidth'(position_mask[ring]) + OccupancyWidth'(1)));
+      assume (!validate_i[ring] || ring == 0 || mode_i == MODE_SPLIT);
+    end
+
+    // Memory answers a write once its address and last beat are in, and holds B until taken
     assume (!b_valid_i || writes_done != '0);
     assume (!b_held_q || (b_valid_i && b_resp_i == b_resp_q));
-
-    // Two marked stores, the second after the first, both in one ring
-    for (int core = 0; core < int'(NumCores); core++) begin
-      assume (req_token_i[core] != 2'd3);
-      assume (req_token_i[core] == TokenNone || req_valid_i[core]);
-      assume (req_token_i[core] != TokenFirst || first_state_q == TRACK_NONE);
-      assume (req_token_i[core] != TokenSecond ||
-              (first_state_q != TRACK_NONE && second_state_q == TRACK_NONE &&
-               core_ring[core] == first_ring_q));
-    end
-    assume (!(req_token_i[0] != TokenNone && req_token_i[1] != TokenNone));
   end
 `endif
 
   `SRR_RESET_FIRST(clk_i, rst_ni)
 
-  // Only validated bytes reach memory, each marked store at most once and with its newest bytes
-  `SRR_PROVE(drain_first_validated, clk_i, rst_ni && |first_hit, first_state_q == TRACK_VALIDATED)
-  `SRR_PROVE(drain_second_validated, clk_i, rst_ni && |second_hit,
-             second_state_q == TRACK_VALIDATED)
-  `SRR_PROVE(drain_first_once, clk_i, rst_ni && |first_hit, !first_seen_q)
-  `SRR_PROVE(drain_second_once, clk_i, rst_ni && |second_hit, !second_seen_q)
-  `SRR_PROVE(drain_first_bytes, clk_i, rst_ni && |first_hit, first_hit == first_lanes_q)
-  `SRR_PROVE(drain_second_bytes, clk_i, rst_ni && |second_hit, second_hit == second_lanes_q)
+  // Reads only of validated entries of the bank's own slots
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_read
+    `SRR_PROVE(drain_read_validated, clk_i, rst_ni && read_grant[bank],
+               read_slot[bank][0] == 1'(bank) && read_slot[bank] < SlotWidth'(JournalDepth) &&
+               validated[read_slot[bank][SlotBits-1:0]])
+  end
 
-  // A validated store has reached memory by the time its ring reads empty
+  // Every beat is the next validated entry of its ring, with its address, bytes and data
+  `SRR_PROVE(drain_beat_validated, clk_i, rst_ni && w_take,
+             sent_q[beat_ring] < rings[beat_ring].validated_count)
   `SRR_PROVE(
-      drain_first_not_lost, clk_i,
-      rst_ni && first_state_q == TRACK_VALIDATED && first_lanes_q != '0 && journal_empty[first_ring_q],
-      first_seen_q)
-  `SRR_PROVE(
-      drain_second_not_lost, clk_i,
-      rst_ni && second_state_q == TRACK_VALIDATED && second_lanes_q != '0 && journal_empty[first_ring_q],
-      second_seen_q)
+      drain_beat_in_order, clk_i, rst_ni && w_take,
+      w.data == beat_entry.data && w.strb == beat_entry.mask && burst.word_addr + WordAddrWidth'(beat_q) == beat_entry.word_addr)
+  `SRR_PROVE(drain_beat_one_ring, clk_i, rst_ni && w_take && beat_q != '0,
+             beat_ring == burst_ring_q)
+  `SRR_PROVE(drain_beat_last, clk_i, rst_ni && w_valid,
+             w.last == (beat_q + LengthWidth'(1) == burst.length))
+  `SRR_PROVE(drain_beat_after_address, clk_i, rst_ni && w_valid,
+             burst_queued || (address_waited_q && !presented_done_q))
+  `SRR_PROVE(drain_device_single, clk_i, rst_ni && w_take,
+             burst.device == beat_entry.device && (!burst.device || burst.length == 1))
 
-  // An entry allocated after the first store's drains after it
+  // Bursts stay in one page, and a device write is alone in flight
+  `SRR_PROVE(drain_burst_in_page, clk_i, rst_ni && aw_valid,
+             {1'b0, aw.addr[11:2]} + 11'(aw.len) < 11'd1024 && aw.len < 8'(DrainBurstMax))
+  `SRR_PROVE(drain_device_alone, clk_i, rst_ni && aw_valid,
+             !device_outstanding_q && (!presented.device || (!burst_queued && writes_done == '0)))
   `SRR_PROVE(
-      drain_ring_order, clk_i,
-      rst_ni && |second_hit && second_allocated_q && first_state_q == TRACK_VALIDATED && first_lanes_q != '0,
-      first_seen_q || |first_hit)
+      drain_queues_bounded, clk_i, rst_ni,
+      address_count_q <= QueueCountWidth'(QueueDepth) && response_count_q <= QueueCountWidth'(QueueDepth))
 
-  `SRR_REACH(drain_first_written, clk_i, rst_ni, |first_hit)
-  `SRR_REACH(drain_first_freed, clk_i, rst_ni,
-             first_seen_q && journal_empty[first_ring_q] && first_state_q == TRACK_VALIDATED)
-  `SRR_REACH(drain_both_in_order, clk_i, rst_ni, |second_hit && first_seen_q && second_allocated_q)
-  `SRR_REACH(drain_slave_error, clk_i, rst_ni, b_take && b_resp_i == AxiRespSlverr && first_seen_q)
+  // Entries leave the journal only after their B, so none is lost or written twice
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
+    `SRR_PROVE(drain_free_acknowledged, clk_i, rst_ni && free_valid[ring],
+               free_count[ring] != '0 && OccupancyWidth'(free_count[ring]) <= acknowledged_q[ring])
+    `SRR_PROVE(drain_counts_ordered, clk_i, rst_ni,
+               acknowledged_q[ring] <= sent_q[ring] && sent_q[ring] <= rings[ring].validated_count)
+  end
+
+  // Reach the cases the properties are about
+  logic error_freed_q;
+  logic wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_freed_q <= 1'b0;
+      wrapped_q <= 1'b0;
+    end else begin
+      if (b_take && b_resp_i[1]) begin
+        error_freed_q <= 1'b1;
+      end
+      if (w_take && OccupancyWidth'(rings[beat_ring].head) + sent_q[beat_ring] >
+          OccupancyWidth'(position_mask[beat_ring])) begin
+        wrapped_q <= 1'b1;
+      end
+    end
+  end
+
+  `SRR_REACH(drain_first_write, clk_i, rst_ni, w_take)
+  `SRR_REACH(drain_burst, clk_i, rst_ni, w_take && beat_last && beat_q != '0)
+  `SRR_REACH(drain_two_in_order, clk_i, rst_ni,
+             w_take && beat_last && beat_q == '0 && sent_q[beat_ring] != '0)
+  `SRR_REACH(drain_device_write, clk_i, rst_ni, w_take && burst.device)
+  `SRR_REACH(drain_slave_error_freed, clk_i, rst_ni, error_freed_q && free_valid != '0)
+  `SRR_REACH(drain_ring_empty, clk_i, rst_ni,
+             free_valid[0] && rings[0].validated_count == OccupancyWidth'(free_count[0]))
+  `SRR_REACH(drain_after_wrap, clk_i, rst_ni, wrapped_q && w_take)
+  `SRR_REACH(drain_free_held, clk_i, rst_ni, free_hold[0] && u_drain.free_valid_q[0])
+  `SRR_REACH(drain_split_second_ring, clk_i, rst_ni, w_take && beat_ring)
 
 endmodule

@@ -5,30 +5,45 @@ module srr_formal_sim;
 
   localparam int unsigned Cycles = 200000;
 
-  logic                     clk;
-  logic                     rst_n;
-  logic              [31:0] random_word;
-  logic                     flush;
-  logic                     push;
-  logic              [ 7:0] data;
-  logic                     pop;
-  logic                     mark;
-  logic                     ready;
-  srr_store_record_t        record;
-  logic                     commit_store;
-  srr_word_addr_t           commit_word_addr;
-  srr_word_t                commit_data;
-  srr_strb_t                commit_strb;
-  srr_mode_e                ring_mode;
-  logic                     ring_clear;
-  logic              [ 1:0] ring_reserve;
-  logic                     ring_allocate;
-  logic                     ring_coalesce;
-  logic                     ring_land;
-  logic                     ring_free;
-  logic              [ 2:0] ring_free_count;
-  logic                     ring_validate;
-  logic                     ring_discard;
+  logic                          clk;
+  logic                          rst_n;
+  logic              [31:0]      random_word;
+  logic                          flush;
+  logic                          push;
+  logic              [ 7:0]      data;
+  logic                          pop;
+  logic                          mark;
+  logic                          ready;
+  srr_store_record_t             record;
+  logic                          commit_store;
+  srr_word_addr_t                commit_word_addr;
+  srr_word_t                     commit_data;
+  srr_strb_t                     commit_strb;
+  srr_mode_e                     ring_mode;
+  logic                          ring_clear;
+  logic              [ 1:0]      ring_reserve;
+  logic                          ring_allocate;
+  logic                          ring_coalesce;
+  logic                          ring_land;
+  logic                          ring_free;
+  logic              [ 2:0]      ring_free_count;
+  logic                          ring_validate;
+  logic                          ring_discard;
+  srr_mode_e                     drain_mode;
+  logic              [ 1:0]      drain_validate;
+  logic              [ 1:0][2:0] drain_validate_count;
+  srr_journal_info_t [ 3:0]      drain_entry;
+  logic              [ 1:0]      drain_grant;
+  logic              [ 1:0]      drain_hold;
+  logic                          drain_stop;
+  logic                          drain_aw_ready;
+  logic                          drain_w_ready;
+  logic                          drain_b_valid;
+  logic              [ 1:0]      drain_b_resp;
+  logic                          drain_b_keep;
+  int unsigned                   drain_beats = 0;
+  int unsigned                   drain_errors = 0;
+  int unsigned                   drain_wrapped = 0;
 
   srr_fifo_formal u_fifo (
       .clk_i  (clk),
@@ -77,6 +92,22 @@ module srr_formal_sim;
       .discard_i      (ring_discard)
   );
 
+  srr_drain_formal u_drain (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .mode_i          (drain_mode),
+      .validate_i      (drain_validate),
+      .validate_count_i(drain_validate_count),
+      .entry_i         (drain_entry),
+      .grant_i         (drain_grant),
+      .hold_i          (drain_hold),
+      .drain_stop_i    (drain_stop),
+      .aw_ready_i      (drain_aw_ready),
+      .w_ready_i       (drain_w_ready),
+      .b_valid_i       (drain_b_valid),
+      .b_resp_i        (drain_b_resp)
+  );
+
   // Draw ring events that keep to the journal's use of the ring, as the proof assumes
   task automatic draw_ring();
     int unsigned claimed;
@@ -101,6 +132,36 @@ module srr_formal_sim;
     ring_validate = $urandom % 10 == 0 && int'(u_ring.flight_q) == int'(ring_land);
   endtask
 
+  // Draw journal and memory events at the drain as its proof assumes. The mode changes only in
+  // reset, and B stays as it was while the drain holds it off.
+  task automatic draw_drain();
+    int unsigned room;
+    if (!rst_n) begin
+      drain_mode = srr_mode_e'($urandom % 2);
+    end
+    for (int ring = 0; ring < 2; ring++) begin
+      room = (drain_mode == MODE_SPLIT ? 2 : 4) - int'(u_drain.rings[ring].validated_count);
+      drain_validate[ring] = room != 0 && $urandom % 6 == 0 &&
+          (ring == 0 || drain_mode == MODE_SPLIT);
+      drain_validate_count[ring] = room == 0 ? 3'd1 : 3'(1 + $urandom % room);
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      drain_entry[slot].word_addr = WordAddrWidth'(10'h3fc + 10'($urandom % 8));
+      drain_entry[slot].mask = 4'($urandom);
+      drain_entry[slot].device = $urandom % 8 == 0;
+      drain_entry[slot].data = $urandom;
+    end
+    drain_grant = 2'($urandom) | 2'($urandom);
+    drain_hold = 2'($urandom) & 2'($urandom) & 2'($urandom);
+    drain_stop = $urandom % 16 == 0;
+    drain_aw_ready = $urandom % 4 != 0;
+    drain_w_ready = $urandom % 4 != 0;
+    if (!drain_b_keep) begin
+      drain_b_valid = u_drain.writes_done != '0 && $urandom % 2 == 0;
+      drain_b_resp  = 2'($urandom % 3 == 0 ? 2'b10 + 2'($urandom % 2) : 2'b00);
+    end
+  endtask
+
   // Draw inputs on the falling edge; addresses come from a small set so records repeat
   task automatic draw();
     random_word = $urandom;
@@ -118,20 +179,44 @@ module srr_formal_sim;
     commit_data = {24'h0, 8'($urandom)};
     commit_strb = 4'($urandom);
     draw_ring();
+    draw_drain();
   endtask
 
+  // Count the drain cases the random stimulus reaches
+  always_ff @(posedge clk) begin
+    if (rst_n && u_drain.w_take) begin
+      drain_beats <= drain_beats + 1;
+      if (32'(u_drain.rings[u_drain.beat_ring].head) + 32'(u_drain.sent_q[u_drain.beat_ring]) >
+          32'(u_drain.position_mask[u_drain.beat_ring])) begin
+        drain_wrapped <= drain_wrapped + 1;
+      end
+    end
+    if (rst_n && u_drain.b_take && drain_b_resp[1]) begin
+      drain_errors <= drain_errors + 1;
+    end
+  end
+
   initial begin
-    clk   = 1'b0;
+    clk = 1'b0;
     rst_n = 1'b0;
+    drain_b_keep = 1'b0;
+    drain_b_valid = 1'b0;
     draw();
     $display("formal_sim: %0d cycles of random stimulus", Cycles);
     for (int cycle = 0; cycle < Cycles; cycle++) begin
-      #5 clk = 1'b1;
+      #5 drain_b_keep = rst_n && drain_b_valid && !u_drain.b_ready;
+      clk = 1'b1;
       #5 clk = 1'b0;
       draw();
       rst_n = (cycle > 2) && ($urandom % 5000 != 0);
     end
-    $display("formal_sim: PASS");
+    $display("formal_sim: drain harness took %0d beats, %0d error responses, %0d wrapped beats",
+             drain_beats, drain_errors, drain_wrapped);
+    if (drain_beats == 0 || drain_errors == 0 || drain_wrapped == 0) begin
+      $display("formal_sim: FAIL, the drain harness did not reach its cases");
+    end else begin
+      $display("formal_sim: PASS");
+    end
     $finish;
   end
 

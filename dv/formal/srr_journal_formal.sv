@@ -5,7 +5,8 @@
 module srr_journal_formal
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = 8
+    parameter int unsigned JournalDepth = 4,
+    parameter bit          SplitMode    = 1'b0
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -30,6 +31,7 @@ module srr_journal_formal
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
+  localparam srr_mode_e Mode = SplitMode ? MODE_SPLIT : MODE_LOCKSTEP;
   localparam int unsigned OwedWidth = $clog2(PortQueueDepth + 1);
   localparam int unsigned NumWords = 2;
   localparam int unsigned CountWidth = 4;
@@ -164,21 +166,18 @@ module srr_journal_formal
   // Keep to what the ports and the sequencer promise the journal
 `ifdef FORMAL
   logic mode_first_q = 1'b1;
-  srr_mode_e mode_held_q;
-
   logic [1:0] device_word_held_q;
 
   always_ff @(posedge clk_i) begin
     mode_first_q <= 1'b0;
-    mode_held_q <= mode_i;
     device_word_held_q <= device_word_i;
   end
 
   // The mode and the device regions change only in the configuration window, with the journal
-  // empty, so they are held for the whole trace
+  // empty, so each task proves one mode and holds the regions for the whole trace
   always_comb begin
+    assume (mode_i == Mode);
     if (!mode_first_q) begin
-      assume (mode_i == mode_held_q);
       assume (device_word_i == device_word_held_q);
     end
     for (int core = 0; core < int'(NumCores); core++) begin
@@ -215,19 +214,27 @@ module srr_journal_formal
 `endif
 
   // Count the open entries and the allocating stores of every word per ring
-  logic [NumContexts-1:0][NumWords-1:0][CountWidth-1:0] owners;
-  logic [NumContexts-1:0][NumWords-1:0][CountWidth-1:0] open_entries;
-  logic                                                 owners_ok;
+  logic [   NumContexts-1:0][NumWords-1:0][CountWidth-1:0] owners;
+  logic [   NumContexts-1:0][NumWords-1:0][CountWidth-1:0] open_entries;
+  logic [   NumContexts-1:0][NumWords-1:0]                 validated_words;
+  logic                                                    owners_ok;
+  logic                                                    open_beside_validated;
+  logic                                                    open_after_wrap;
+  logic [OccupancyWidth-1:0]                               ring_size;
 
   always_comb begin
     owners = '0;
     open_entries = '0;
+    validated_words = '0;
     for (int slot = 0; slot < int'(JournalDepth); slot++) begin
       logic ring;
       ring = (mode_i == MODE_SPLIT) ? 1'(slot % NumBanks) : 1'b0;
       if (tags[slot].written && !tags[slot].validated) begin
         open_entries[ring][tags[slot].word_addr[0]] += 1'b1;
         owners[ring][tags[slot].word_addr[0]] += 1'b1;
+      end
+      if (tags[slot].written && tags[slot].validated) begin
+        validated_words[ring][tags[slot].word_addr[0]] = 1'b1;
       end
     end
     if (u_journal.select_q.valid && u_journal.select_q.allocate) begin
@@ -243,21 +250,31 @@ module srr_journal_formal
       owners[u_journal.write_q.ring][u_journal.write_q.info.word_addr[0]] += 1'b1;
     end
     owners_ok = 1'b1;
+    open_beside_validated = 1'b0;
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
       for (int word = 0; word < int'(NumWords); word++) begin
         if (owners[ring][word] > CountWidth'(1)) begin
           owners_ok = 1'b0;
         end
+        if (open_entries[ring][word] == CountWidth'(1) && validated_words[ring][word]) begin
+          open_beside_validated = 1'b1;
+        end
       end
     end
   end
+
+  // Find an open entry in a slot reused after the ring wrapped past its end
+  assign ring_size = (mode_i == MODE_SPLIT) ? OccupancyWidth'(JournalDepth / NumBanks) :
+      OccupancyWidth'(JournalDepth);
+  assign open_after_wrap = rings[0].count != rings[0].validated_count &&
+      OccupancyWidth'(rings[0].head) + rings[0].count > ring_size;
 
   `SRR_RESET_FIRST(clk_i, rst_ni)
 
   `SRR_PROVE(journal_one_owner_per_word, clk_i, rst_ni, owners_ok)
   // Reach the meetings the proof is about
-  `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni,
-             open_entries[0][0] == 1 && tags[0].validated && tags[0].word_addr[0] == 1'b0)
+  `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni, open_beside_validated)
+  `SRR_REACH(journal_open_after_wrap, clk_i, rst_ni, open_after_wrap)
   `SRR_REACH(journal_coalesce_open, clk_i, rst_ni, u_journal.match_store_go && u_journal.use_open)
   `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
              u_journal.match_store_go && u_journal.use_base)

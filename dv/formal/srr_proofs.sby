@@ -3,29 +3,35 @@ fifo unbounded
 skid unbounded
 pending unbounded
 ring unbounded
-journal bounded journal_rtl
-drain bounded journal_rtl
+journal_lockstep bounded journal_rtl journal
+journal_split bounded journal_rtl journal
+journal_lockstep_cover cover journal_rtl journal journal_lockstep
+journal_split_cover cover journal_rtl journal journal_split
+drain unbounded drain_rtl
+drain_cover cover drain_rtl drain
 recovery unbounded
 
 [options]
 unbounded: mode prove
 unbounded: depth 10
 bounded: mode bmc
-journal: depth 12
-drain: depth 16
+cover: mode cover
+journal: depth 16
+drain: depth 24
 
 [engines]
 unbounded: abc pdr
 journal: smtbmc boolector
-drain: smtbmc yices
+drain_cover: smtbmc yices
 
 [script]
 fifo: read_slang -D FORMAL -I . srr_formal_defs.svh srr_core_port_fifo.sv srr_formal_tracker.sv srr_fifo_formal.sv --top srr_fifo_formal
 skid: read_slang -D FORMAL -I . srr_formal_defs.svh srr_mem_port_skid.sv srr_formal_tracker.sv srr_skid_formal.sv --top srr_skid_formal
 pending: read_slang -D FORMAL -I . srr_pkg.sv srr_commit_pending_queue.sv srr_formal_tracker.sv srr_pending_formal.sv --top srr_pending_formal
 ring: read_slang -D FORMAL -I . srr_pkg.sv srr_journal_ring.sv srr_ring_formal.sv --top srr_ring_formal
-journal: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
-drain: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_drain_lane.sv srr_drain.sv srr_drain_formal.sv --top srr_drain_formal
+journal_lockstep: read_slang -D FORMAL -G SplitMode=0 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
+journal_split: read_slang -D FORMAL -G SplitMode=1 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
+drain: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_drain_lane.sv srr_drain.sv srr_drain_journal_model.sv srr_drain_formal.sv --top srr_drain_formal
 recovery: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc.sv srr_hsiao_dec.sv srr_sequencer_error_merge.sv srr_sequencer_context.sv srr_sequencer.sv srr_checkpoint_stream.sv srr_checkpoint_file_formal.sv srr_checkpoint.sv srr_recovery_formal.sv --top srr_recovery_formal
 fifo: prep -top srr_fifo_formal
 skid: prep -top srr_skid_formal
@@ -35,6 +41,11 @@ journal: prep -top srr_journal_formal
 drain: prep -top srr_drain_formal
 recovery: prep -top srr_recovery_formal
 journal_rtl: flatten
+drain_rtl: flatten
+drain_rtl: formalff -declockgate
+drain_rtl: opt -full
+drain_rtl: opt_dff -sat
+drain_rtl: opt_clean
 journal_rtl: formalff -declockgate
 journal_rtl: opt_clean
 journal_rtl: formalff -ff2anyinit -setundef
@@ -70,9 +81,12 @@ journal_rtl: ../../rtl/srr_tag_selftest.sv
 journal_rtl: ../../rtl/srr_journal.sv
 journal: srr_ram_1p_formal.sv
 journal: srr_journal_formal.sv
-drain: ../../rtl/srr_ram_1p.sv
 drain: ../../rtl/srr_drain_lane.sv
 drain: ../../rtl/srr_drain.sv
+drain: srr_drain_journal_model.sv
+drain: srr_hsiao_dec_formal.sv
+drain: srr_clock_gate_formal.sv
+drain: ../../rtl/srr_pkg.sv
 drain: srr_drain_formal.sv
 recovery: ../../rtl/srr_hsiao_enc.sv
 recovery: ../../rtl/srr_hsiao_dec.sv
