@@ -1,8 +1,8 @@
 # Proofs with SymbiYosys, and the same properties as concurrent SVA in Verilator
 
 FORMAL_DIR   := dv/formal
-FORMAL_TASKS := fifo skid pending ring journal_lockstep journal_split drain recovery
-FORMAL_COVERS := journal_lockstep_cover journal_split_cover drain_cover
+FORMAL_TASKS := fifo skid pending ring journal_lockstep journal_split drain_lockstep drain_split recovery
+FORMAL_COVERS := journal_lockstep_cover journal_split_cover drain_lockstep_cover drain_split_cover
 FORMAL_SIM   := $(BUILD)/formal/sim/srr_formal_sim
 FORMAL_RTL   := rtl/srr_pkg.sv rtl/srr_core_port_fifo.sv rtl/srr_mem_port_skid.sv \
                 rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv rtl/srr_clock_gate.sv \
@@ -18,7 +18,7 @@ formal: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_COVERS)) formal-sim
 	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed, $(words $(FORMAL_COVERS)) cover runs reached every cover, SVA run passed"
 
 # An undecided or failed proof fails the target. The engine line tells an unbounded proof (abc
-# pdr) from a bounded one (smtbmc, to the depth in srr_proofs.sby).
+# pdr) from a bounded one (smtbmc or btormc, to the depth in srr_proofs.sby).
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "formal: running $*"
@@ -36,9 +36,10 @@ $(addprefix formal-,$(FORMAL_COVERS)): formal-%:
 	@echo "formal: running $*"
 	@rm -rf $(BUILD)/formal/$*
 	cd $(FORMAL_DIR) && sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* > /dev/null 2>&1 || true
-	@sed -n 's/.*summary: *reached cover statement [a-z_]*\.\([a-z_]*\) at *step \([0-9]*\)/formal: $* reached \1 at cycle \2/p' \
+	@sed -n 's/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: \(.*\)$$/formal: $* reached \2 at cycle \1/p' \
 	  $(BUILD)/formal/$*/logfile.txt
-	@sed -n 's/.*summary: *\(srr_[a-z_]*\.[a-z_]*\) at.*/formal: $* did not reach \1/p' $(BUILD)/formal/$*/logfile.txt
+	@sed -n 's/.*Unreached cover statement at [a-z_]*: \(.*\)$$/formal: $* did not reach \1/p' \
+	  $(BUILD)/formal/$*/logfile.txt
 	@grep -q '^PASS' $(BUILD)/formal/$*/status && \
 	  ! grep -q 'nreached cover' $(BUILD)/formal/$*/logfile.txt || \
 	  { echo "formal: $* left a cover unreached or did not finish"; tail -5 $(BUILD)/formal/$*/logfile.txt; exit 1; }

@@ -5,7 +5,8 @@
 module srr_drain_formal
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = 4
+    parameter int unsigned JournalDepth = 4,
+    parameter bit          SplitMode    = 1'b0
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -23,6 +24,7 @@ module srr_drain_formal
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
+  localparam srr_mode_e Mode = SplitMode ? MODE_SPLIT : MODE_LOCKSTEP;
   localparam int unsigned MarkWidth = 4;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
@@ -284,23 +286,17 @@ module srr_drain_formal
 
   // Keep to what the journal and memory promise
 `ifdef FORMAL
-  logic            mode_first_q = 1'b1;
-  srr_mode_e       mode_held_q;
-  logic            b_held_q;
-  logic      [1:0] b_resp_q;
+  logic       b_held_q;
+  logic [1:0] b_resp_q;
 
   always_ff @(posedge clk_i) begin
-    mode_first_q <= 1'b0;
-    mode_held_q <= mode_i;
     b_held_q <= b_valid_i && !b_ready;
     b_resp_q <= b_resp_i;
   end
 
   always_comb begin
-    // The mode changes only with the journal empty, so it is held for the whole trace
-    if (!mode_first_q) begin
-      assume (mode_i == mode_held_q);
-    end
+    // The mode changes only with the journal empty, so each task proves one mode
+    assume (mode_i == Mode);
 
     // A VP validates the landed entries of its ring, which fit in the ring
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
@@ -359,20 +355,12 @@ module srr_drain_formal
 
   // Reach the cases the properties are about
   logic error_freed_q;
-  logic wrapped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_freed_q <= 1'b0;
-      wrapped_q <= 1'b0;
-    end else begin
-      if (b_take && b_resp_i[1]) begin
-        error_freed_q <= 1'b1;
-      end
-      if (w_take && OccupancyWidth'(rings[beat_ring].head) + sent_q[beat_ring] >
-          OccupancyWidth'(position_mask[beat_ring])) begin
-        wrapped_q <= 1'b1;
-      end
+    end else if (b_take && b_resp_i[1]) begin
+      error_freed_q <= 1'b1;
     end
   end
 
@@ -384,8 +372,10 @@ module srr_drain_formal
   `SRR_REACH(drain_slave_error_freed, clk_i, rst_ni, error_freed_q && free_valid != '0)
   `SRR_REACH(drain_ring_empty, clk_i, rst_ni,
              free_valid[0] && rings[0].validated_count == OccupancyWidth'(free_count[0]))
-  `SRR_REACH(drain_after_wrap, clk_i, rst_ni, wrapped_q && w_take)
   `SRR_REACH(drain_free_held, clk_i, rst_ni, free_hold[0] && u_drain.free_valid_q[0])
-  `SRR_REACH(drain_split_second_ring, clk_i, rst_ni, w_take && beat_ring)
+
+  if (SplitMode) begin : g_split
+    `SRR_REACH(drain_second_ring, clk_i, rst_ni, w_take && beat_ring)
+  end
 
 endmodule

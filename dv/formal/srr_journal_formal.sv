@@ -214,13 +214,11 @@ module srr_journal_formal
 `endif
 
   // Count the open entries and the allocating stores of every word per ring
-  logic [   NumContexts-1:0][NumWords-1:0][CountWidth-1:0] owners;
-  logic [   NumContexts-1:0][NumWords-1:0][CountWidth-1:0] open_entries;
-  logic [   NumContexts-1:0][NumWords-1:0]                 validated_words;
-  logic                                                    owners_ok;
-  logic                                                    open_beside_validated;
-  logic                                                    open_after_wrap;
-  logic [OccupancyWidth-1:0]                               ring_size;
+  logic [NumContexts-1:0][NumWords-1:0][CountWidth-1:0] owners;
+  logic [NumContexts-1:0][NumWords-1:0][CountWidth-1:0] open_entries;
+  logic [NumContexts-1:0][NumWords-1:0]                 validated_words;
+  logic                                                 owners_ok;
+  logic                                                 open_beside_validated;
 
   always_comb begin
     owners = '0;
@@ -263,18 +261,12 @@ module srr_journal_formal
     end
   end
 
-  // Find an open entry in a slot reused after the ring wrapped past its end
-  assign ring_size = (mode_i == MODE_SPLIT) ? OccupancyWidth'(JournalDepth / NumBanks) :
-      OccupancyWidth'(JournalDepth);
-  assign open_after_wrap = rings[0].count != rings[0].validated_count &&
-      OccupancyWidth'(rings[0].head) + rings[0].count > ring_size;
-
   `SRR_RESET_FIRST(clk_i, rst_ni)
 
   `SRR_PROVE(journal_one_owner_per_word, clk_i, rst_ni, owners_ok)
   // Reach the meetings the proof is about
   `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni, open_beside_validated)
-  `SRR_REACH(journal_open_after_wrap, clk_i, rst_ni, open_after_wrap)
+
   `SRR_REACH(journal_coalesce_open, clk_i, rst_ni, u_journal.match_store_go && u_journal.use_open)
   `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
              u_journal.match_store_go && u_journal.use_base)

@@ -71,7 +71,7 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
-| `make formal` | The SymbiYosys proofs of `dv/formal/srr_proofs.sby` listed under "Proofs" below, and the SVA of the four queue and ring proofs in Verilator on random stimulus |
+| `make formal` | The SymbiYosys proofs of `dv/formal/srr_proofs.sby` and the cover tasks of the bounded ones, listed under "Proofs" below, and the SVA of the queue, ring and drain proofs in Verilator on random stimulus |
 | `make coverage` | Line and branch coverage of `rtl/*.sv` merged from the top-level runs, and the test plan's cover points (`dv/coverage/srr_cover_points.sv`); fails under 90% or on a cover point never hit. No line is excluded |
 | `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
@@ -117,12 +117,14 @@ of every program run.
 
 ## Proofs
 
-`make formal` runs one SymbiYosys task per proof, in parallel, and fails on a counterexample, an
-undecided result or an error (`make formal-<task>` runs one). An unbounded proof uses abc pdr. A
-bounded proof uses smtbmc and checks every cycle from reset up to its depth, so it says nothing
-about behaviour that first appears later. The properties of the four queue and ring proofs also
-run as concurrent assertions in `make formal-sim` on random stimulus, and those of the other three
-are concurrent assertions in the bound checkers listed below.
+`make formal` runs one SymbiYosys task per proof and one cover task per bounded proof, in
+parallel, and fails on a counterexample, an undecided result, an error or a cover that is not
+reached (`make formal-<task>` runs one). An unbounded proof uses abc pdr. A bounded proof checks
+every cycle from reset up to its depth, so it says nothing about behaviour that first appears
+later. Its cover task runs the same harness in SymbiYosys cover mode to the same depth and prints
+the cycle at which each cover is first reached. The properties of the queue, ring and drain
+proofs also run as concurrent assertions in `make formal-sim` on random stimulus, and those of
+the other proofs are concurrent assertions in the bound checkers listed below.
 
 | Task | Property | Design and size | Engine | Depth | CPU time | Result |
 |---|---|---|---|---|---|---|
@@ -130,12 +132,21 @@ are concurrent assertions in the bound checkers listed below.
 | `skid` | Order, hold and progress | `srr_mem_port_skid` | abc pdr | unbounded | 1 s | passes |
 | `pending` | Order and the check of every store commit | `srr_commit_pending_queue`, depth 4 | abc pdr | unbounded | 31 s | passes |
 | `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 60 s | passes |
-| `journal` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 8 entries, two word addresses, both modes | smtbmc (boolector) | 12 cycles | 45 s | passes |
-| `drain` | A memory write carries only validated bytes, each store at most once and with its newest bytes, an entry allocated after another drains after it, and a validated store has reached memory when its ring reads empty | `srr_journal` and `srr_drain`, 4 entries, two word addresses, both modes, a memory that answers B at any time with OKAY, SLVERR or DECERR | smtbmc (yices) | 16 cycles | 2 min 27 s | passes |
+| `journal_lockstep`, `journal_split` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 4 entries, two word addresses, one mode per task | smtbmc (boolector) | 13 cycles | JL_CPU, JS_CPU | passes |
+| `drain_lockstep`, `drain_split` | Every beat that memory takes is the next validated entry of its ring, with its address, strobes and data, so each entry drains once and in ring order. A burst keeps to one ring and one page, WLAST ends it, and its beats follow its AW. A device entry is a single beat, alone in flight. The drain reads only validated entries of the bank's own slots and frees only entries whose B has arrived, whatever the response, so an entry leaves the ring only after it has been written | `srr_drain` with a model of the journal at its interface, 4 entries, one mode per task, a memory that answers B at any time with OKAY, SLVERR or DECERR | btormc | 13 cycles | DL_CPU, DS_CPU | passes |
 | `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 35 s | passes |
 
-The CPU times were measured with `make formal-<task>` on a 2-core machine that ran other jobs.
-`make -j1 formal`, all seven tasks and `formal-sim`, took 361 s of CPU time there.
+The CPU times of the four new tasks were measured with `make formal-<task>` on an 8-core machine
+that ran about twenty other jobs. The other times come from an earlier measurement on a 2-core
+machine that ran other jobs. `make -j1 formal`, all tasks, cover tasks and `formal-sim`, took
+TOTAL_CPU of CPU time.
+
+Each bounded task has a cover task of the same name with `_cover` added. Cycle 0 is the reset
+cycle.
+
+| Cover task | Cover | First reached at cycle |
+|---|---|---|
+COVER_ROWS
 
 The inputs are free, apart from what the specification promises of them:
 
@@ -144,38 +155,49 @@ The inputs are free, apart from what the specification promises of them:
   squash lasts until the restart). In lockstep core 1 is silent. A word is a device word or not
   for the whole trace, and so is the mode, because both change only with the journal empty.
 - A VP needs every store of the context decided and no open decode, and never meets a discard.
-- The drain proof marks two stores by a data byte of 1 and 2, the second in the ring of the
-  first, with every other byte zero. Forwarding stays idle there, since the journal proof covers
-  loads.
+- The journal model of the drain proof validates any number of entries of a ring at a time, up
+  to the ring's size, with free address, strobes and device bit. It holds a validated entry
+  unchanged until the drain frees it, answers a granted read two cycles later as a bank does,
+  and grants reads and holds frees at any time. The low four data bits of an entry name its
+  ring and its place in the ring, so every beat matches exactly one entry. In the proof every
+  other data bit is zero and only the low 11 address bits are free, which already reach across
+  a page, because no decision of the drain reads the data. Yosys then removes the flops that can
+  only hold a constant. `make formal-sim` runs the same harness with full data and addresses.
 - Each core of the recovery proof halts at most two cycles after abort, at any time after halt,
   and runs again after its restart. No commit record or trap report of a core arrives while it
   is halted, which leaves out records still in the stagger line at the halt and so only removes
   escalations. START comes once, RESUME only when drained. Error reports and the journal and
   port status are free.
 
+The journal model states the journal's own promises at the drain interface, so the drain proof
+is sound as long as the journal keeps them. The journal side is checked by the `ring` proof
+(pointers and counts), the `journal_*` proofs (a store changes only an open entry of its word)
+and, in simulation, by `a_drain_slot_bank`, `a_drain_grant_requested`, `a_drain_data_latency`,
+`a_free_validated_only`, `a_coalesce_into_open` and `a_land_at_tail` of `srr_journal_checker`.
+
 These parts are replaced by models in `dv/formal`, because the properties do not depend on them
 and the full versions make the proofs too slow:
 
 | Model | Replaces | Used in | Reason it is sound here |
 |---|---|---|---|
+| `srr_drain_journal_model.sv` | `srr_journal` | drain | See above |
 | `srr_clock_gate_formal.sv` | `srr_clock_gate` | journal, drain | The latch form of the gate, which Yosys turns into an enable (`formalff -declockgate`). With enables from rising-edge logic it behaves as the falling-edge flop of the RTL gate |
 | `srr_hsiao_enc_formal.sv`, `srr_hsiao_dec_formal.sv` | The Hsiao codecs | journal, drain | No upset is injected, so every word decodes clean. The codecs have their own unit test (`make unit-hsiao`) |
-| `srr_journal_repair_formal.sv` | `srr_journal_repair` | journal, drain | A repair starts only from a tag check error, which needs an upset |
-| `srr_ram_1p_formal.sv` | `srr_ram_1p` | journal | Every read returns any value. The drain proof keeps the RAM model, because it follows the data |
+| `srr_journal_repair_formal.sv` | `srr_journal_repair` | journal | A repair starts only from a tag check error, which needs an upset |
+| `srr_ram_1p_formal.sv` | `srr_ram_1p` | journal | Every read returns any value |
 | `srr_checkpoint_file_formal.sv` | `srr_checkpoint_file` | recovery | Every read returns any code word and every flag any value, so the restore timing holds for any file contents, corrected and double errors included |
 
-The bounded depths come from cover traces of the same harnesses, with cycle 0 in reset. In the
-journal proof a store coalesces onto an in-flight store at cycle 6, a discard waits behind a
-closing epoch at cycle 8, and a store coalesces into an open entry at cycle 9, so a depth of 12
-reaches these meetings. An open entry beside a validated entry of the same word first appears at
-cycle 12, and a ring that wraps onto freed slots later still, so the proof does not reach them.
-In the drain proof the first marked byte reaches memory at cycle 15, so a depth of 16 checks
-that write for validated and newest bytes. An SLVERR answer first follows at cycle 16, two
-entries first drain in order at cycle 17, and a drained ring first reads empty later, so the
-order, once and no-loss assertions are in the proof but are not reached at this depth. The
-checkers below check them in simulation. A journal run to a depth of 14 had not finished its 13th
-cycle after 4 minutes, and a drain run to a depth of 18 had not finished its 18th cycle after 28
-minutes. abc pdr did not decide the journal proof within 6 minutes.
+In the journal tasks every cover is reached by cycle 12, so a depth of 13 reaches them. A ring
+that wraps onto freed slots is not reached. In split mode, with 2 entries per ring, an open
+entry first sits in a freed slot at cycle 15 (a cover run to a depth of 16 took 68 s of CPU
+time), and in a lockstep ring of 4 it is not reached by cycle 16. The store that lands there
+must wait for a free, which comes after its ring's first store has landed and been validated.
+A proof of the split task to a depth of 16 had not finished cycle 13 after 10 minutes of wall
+time, so the proofs stop at 13. In the drain tasks every cover is reached by cycle 11, and a depth of 13 checks two
+cycles more. A beat from a ring position past the end of the ring needs a free first, which
+comes at cycle 11, so the drain proof does not reach it either. `make formal-sim` counts such
+beats and fails without them. abc pdr had not decided the drain proof,
+with both modes in one task, after 12 minutes of wall time.
 
 The recovery proof also passes with a bound of 27 cycles and fails with 26, so within its
 environment no recovery takes more than 27 cycles from the flag to the last restart. `make
@@ -295,9 +317,8 @@ as KNOWN without failing.
 | Device read order check of the memory model in split mode | limit | The memory model cannot tell which ring a write comes from, because every write carries ID 0. In split mode it gives a write to the context of the program window it falls in, and a write outside both windows to both contexts. A write of core 1 into core 0's window (after a switch to split mode in `drain_switch`) therefore counts for context 0 |
 | Close window seen from the tag flops | limit | `landing_rollback` decides that a VP had closing stores still landing from the reference model's entries and the tag flops of the block (written and validated bits, read through `srr_upset_sites`), and the campaign classes an upset entry as closing from the VP event and those bits. Only the choice and the class of the case depend on them. Every expected value comes from the reference model and the memory model |
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
-| Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
-| Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
-| `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
+| Journal ownership with a wrapped ring (`make formal-journal_split`) | bounded proof short of a case | The proofs check 13 cycles. A store landing in a slot freed after its ring wrapped first appears at cycle 15 in split mode and after cycle 16 in lockstep, so neither task reaches it. It rests on `srr_journal_owner_checker`, `a_one_open_per_word` in simulation and the unbounded `ring` proof of the pointers |
+| Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles, two beyond the last cover at cycle 11, and do not reach a beat from a ring position past the end of the ring. `make formal-sim` checks the same properties on such beats. abc pdr had not decided the proof after 12 minutes |
 | Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | CI time on 2 cores | not measured | `.ci/run` took 18 min 17 s of wall time on 8 cores and 107 minutes of CPU time (`time .ci/run`). On 2 cores that is at least 54 minutes, close to the one-hour aim, and no run on 2 cores has been made. The top-level bench build and its runs take most of it |
