@@ -1,8 +1,8 @@
 # Proofs with SymbiYosys, and the same properties as concurrent SVA in Verilator
 
 FORMAL_DIR   := dv/formal
-FORMAL_TASKS := fifo skid pending ring journal_lockstep journal_split drain_lockstep drain_split recovery
-FORMAL_COVERS := journal_lockstep_cover journal_split_cover drain_lockstep_cover drain_split_cover
+FORMAL_TASKS := fifo skid pending ring journal_lockstep journal_split journal_wrap drain_lockstep drain_split recovery
+FORMAL_COVERS := journal_lockstep_cover journal_split_cover journal_wrap_cover drain_lockstep_cover drain_split_cover
 FORMAL_SIM   := $(BUILD)/formal/sim/srr_formal_sim
 FORMAL_RTL   := rtl/srr_pkg.sv rtl/srr_core_port_fifo.sv rtl/srr_mem_port_skid.sv \
                 rtl/srr_commit_pending_queue.sv rtl/srr_journal_ring.sv rtl/srr_clock_gate.sv \

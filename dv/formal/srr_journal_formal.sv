@@ -6,7 +6,8 @@ module srr_journal_formal
   import srr_pkg::*;
 #(
     parameter int unsigned JournalDepth = 4,
-    parameter bit          SplitMode    = 1'b0
+    parameter bit          SplitMode    = 1'b0,
+    parameter bit          OneStorePort = 1'b0
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -191,6 +192,9 @@ module srr_journal_formal
       assume (!(req_valid_i[core] && req_write_i[core] && device_word_i[req_word_i[core]]) ||
               (owed_q[core] == OwedWidth'(1) && !reserve_i[core]));
       assume (!reserve_i[core] || !device_held_q[core]);
+      // The wrap task keeps core 1 silent and sends stores only, to reach a wrapped ring sooner
+      assume (!OneStorePort || core == 0 || (!req_valid_i[core] && !reserve_i[core]));
+      assume (!OneStorePort || !req_valid_i[core] || req_write_i[core]);
       // In lockstep core 1's requests are compared, not served
       assume (mode_i == MODE_SPLIT || core == 0 || (!req_valid_i[core] && !reserve_i[core]));
     end
@@ -271,5 +275,13 @@ module srr_journal_formal
   `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
              u_journal.match_store_go && u_journal.use_base)
   `SRR_REACH(journal_discard_behind_close, clk_i, rst_ni, u_journal.discard_pending_q != '0)
+
+  // Find an open entry in a slot reused after its ring wrapped
+  if (OneStorePort) begin : g_wrap
+    `SRR_REACH(journal_open_after_wrap, clk_i, rst_ni,
+               rings[0].count != rings[0].validated_count &&
+               OccupancyWidth'(rings[0].head) + rings[0].count >
+               OccupancyWidth'(SplitMode ? JournalDepth / NumBanks : JournalDepth))
+  end
 
 endmodule

@@ -5,6 +5,8 @@ pending unbounded
 ring unbounded
 journal_lockstep bounded journal_rtl journal journal_bmc
 journal_split bounded journal_rtl journal journal_bmc
+journal_wrap bounded journal_rtl journal journal_bmc
+journal_wrap_cover cover journal_rtl journal journal_wrap journal_cover
 journal_lockstep_cover cover journal_rtl journal journal_lockstep journal_cover
 journal_split_cover cover journal_rtl journal journal_split journal_cover
 drain_lockstep bounded drain_rtl drain drain_bmc
@@ -18,7 +20,9 @@ unbounded: mode prove
 unbounded: depth 10
 bounded: mode bmc
 cover: mode cover
-journal: depth 13
+journal_lockstep: depth 13
+journal_split: depth 13
+journal_wrap: depth 16
 drain: depth 13
 
 [engines]
@@ -35,6 +39,7 @@ pending: read_slang -D FORMAL -I . srr_pkg.sv srr_commit_pending_queue.sv srr_fo
 ring: read_slang -D FORMAL -I . srr_pkg.sv srr_journal_ring.sv srr_ring_formal.sv --top srr_ring_formal
 journal_lockstep: read_slang -D FORMAL -G SplitMode=0 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
 journal_split: read_slang -D FORMAL -G SplitMode=1 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
+journal_wrap: read_slang -D FORMAL -G SplitMode=1 -G OneStorePort=1 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc_formal.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_ram_1p_formal.sv srr_journal_tags.sv srr_journal_ring.sv srr_journal_inflight.sv srr_journal_bank.sv srr_journal_repair_formal.sv srr_tag_selftest.sv srr_journal.sv srr_journal_formal.sv --top srr_journal_formal
 drain_lockstep: read_slang -D FORMAL -G SplitMode=0 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_drain_lane.sv srr_drain.sv srr_drain_journal_model.sv srr_drain_formal.sv --top srr_drain_formal
 drain_split: read_slang -D FORMAL -G SplitMode=1 -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_dec_formal.sv srr_clock_gate_formal.sv srr_drain_lane.sv srr_drain.sv srr_drain_journal_model.sv srr_drain_formal.sv --top srr_drain_formal
 recovery: read_slang -D FORMAL -I . srr_formal_defs.svh srr_pkg.sv srr_hsiao_pkg.sv srr_hsiao_enc.sv srr_hsiao_dec.sv srr_sequencer_error_merge.sv srr_sequencer_context.sv srr_sequencer.sv srr_checkpoint_stream.sv srr_checkpoint_file_formal.sv srr_checkpoint.sv srr_recovery_formal.sv --top srr_recovery_formal

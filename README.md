@@ -128,25 +128,41 @@ the other proofs are concurrent assertions in the bound checkers listed below.
 
 | Task | Property | Design and size | Engine | Depth | CPU time | Result |
 |---|---|---|---|---|---|---|
-| `fifo` | Order, occupancy and no loss or duplication | `srr_core_port_fifo`, depth 4 | abc pdr | unbounded | 2 s | passes |
-| `skid` | Order, hold and progress | `srr_mem_port_skid` | abc pdr | unbounded | 1 s | passes |
-| `pending` | Order and the check of every store commit | `srr_commit_pending_queue`, depth 4 | abc pdr | unbounded | 31 s | passes |
-| `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 60 s | passes |
-| `journal_lockstep`, `journal_split` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 4 entries, two word addresses, one mode per task | smtbmc (boolector) | 13 cycles | JL_CPU, JS_CPU | passes |
-| `drain_lockstep`, `drain_split` | Every beat that memory takes is the next validated entry of its ring, with its address, strobes and data, so each entry drains once and in ring order. A burst keeps to one ring and one page, WLAST ends it, and its beats follow its AW. A device entry is a single beat, alone in flight. The drain reads only validated entries of the bank's own slots and frees only entries whose B has arrived, whatever the response, so an entry leaves the ring only after it has been written | `srr_drain` with a model of the journal at its interface, 4 entries, one mode per task, a memory that answers B at any time with OKAY, SLVERR or DECERR | btormc | 13 cycles | DL_CPU, DS_CPU | passes |
-| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 35 s | passes |
+| `fifo` | Order, occupancy and no loss or duplication | `srr_core_port_fifo`, depth 4 | abc pdr | unbounded | 3 s | passes |
+| `skid` | Order, hold and progress | `srr_mem_port_skid` | abc pdr | unbounded | under 1 s | passes |
+| `pending` | Order and the check of every store commit | `srr_commit_pending_queue`, depth 4 | abc pdr | unbounded | 64 s | passes |
+| `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 125 s | passes |
+| `journal_lockstep`, `journal_split` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 4 entries, two word addresses, one mode per task | smtbmc (boolector) | 13 cycles | 32 s, 216 s | passes |
+| `journal_wrap` | The same, on a ring that wraps onto slots freed by the drain | As `journal_split`, with core 1 silent and stores only | smtbmc (boolector) | 16 cycles | 182 s | passes |
+| `drain_lockstep`, `drain_split` | Every beat that memory takes is the next validated entry of its ring, with its address, strobes and data, so each entry drains once and in ring order. A burst keeps to one ring and one page, WLAST ends it, and its beats follow its AW. A device entry is a single beat, alone in flight. The drain reads only validated entries of the bank's own slots and frees only entries whose B has arrived, whatever the response, so an entry leaves the ring only after it has been written | `srr_drain` with a model of the journal at its interface, 4 entries, one mode per task, a memory that answers B at any time with OKAY, SLVERR or DECERR | btormc | 13 cycles | 50 s, 65 s | passes |
+| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 51 s | passes |
 
-The CPU times of the four new tasks were measured with `make formal-<task>` on an 8-core machine
-that ran about twenty other jobs. The other times come from an earlier measurement on a 2-core
-machine that ran other jobs. `make -j1 formal`, all tasks, cover tasks and `formal-sim`, took
-TOTAL_CPU of CPU time.
+The CPU times come from one `make -j2 formal` on an 8-core machine that ran about twenty other
+jobs, and are up to twice those of an earlier run on a 2-core machine. That run, with the four
+cover tasks of the other bounded proofs (21 s, 25 s, 19 s and 18 s) and `formal-sim`, took 12 min
+21 s of CPU time and 15 min 36 s of wall time. `journal_wrap` was added after it and measured
+with `make formal-journal_wrap` and `make formal-journal_wrap_cover` (182 s and 26 s), so all of
+`make formal` comes to about 16 minutes of CPU time on that machine.
 
 Each bounded task has a cover task of the same name with `_cover` added. Cycle 0 is the reset
 cycle.
 
 | Cover task | Cover | First reached at cycle |
 |---|---|---|
-COVER_ROWS
+| `journal_lockstep_cover`, `journal_split_cover` | A store coalesces onto a store still in the in-flight table (`journal_coalesce_inflight`) | 6, 6 |
+| | A discard waits behind a closing epoch (`journal_discard_behind_close`) | 8, 8 |
+| | A store coalesces into an open entry (`journal_coalesce_open`) | 9, 9 |
+| | An open entry sits beside a validated entry of the same word and ring (`journal_open_beside_validated`) | 12, 12 |
+| `journal_wrap_cover` | The four covers above | 6, 8, 9, 12 |
+| | An open entry sits in a slot freed after its ring wrapped (`journal_open_after_wrap`) | 15 |
+| `drain_lockstep_cover`, `drain_split_cover` | Memory takes a beat (`drain_first_write`) | 9, 9 |
+| | Memory takes the beat of a device entry (`drain_device_write`) | 9, 9 |
+| | Memory takes a beat of the second ring (`drain_second_ring`, split only) | 9 |
+| | A second entry of a ring is written while the first still waits for its free (`drain_two_in_order`) | 10, 10 |
+| | A burst of two or more beats ends (`drain_burst`) | 10, 11 |
+| | The journal holds a free back (`drain_free_held`) | 11, 11 |
+| | Entries are freed after an SLVERR or DECERR answer (`drain_slave_error_freed`) | 11, 11 |
+| | A free empties ring 0 (`drain_ring_empty`) | 11, 11 |
 
 The inputs are free, apart from what the specification promises of them:
 
@@ -188,16 +204,20 @@ and the full versions make the proofs too slow:
 | `srr_checkpoint_file_formal.sv` | `srr_checkpoint_file` | recovery | Every read returns any code word and every flag any value, so the restore timing holds for any file contents, corrected and double errors included |
 
 In the journal tasks every cover is reached by cycle 12, so a depth of 13 reaches them. A ring
-that wraps onto freed slots is not reached. In split mode, with 2 entries per ring, an open
-entry first sits in a freed slot at cycle 15 (a cover run to a depth of 16 took 68 s of CPU
-time), and in a lockstep ring of 4 it is not reached by cycle 16. The store that lands there
-must wait for a free, which comes after its ring's first store has landed and been validated.
-A proof of the split task to a depth of 16 had not finished cycle 13 after 10 minutes of wall
-time, so the proofs stop at 13. In the drain tasks every cover is reached by cycle 11, and a depth of 13 checks two
-cycles more. A beat from a ring position past the end of the ring needs a free first, which
-comes at cycle 11, so the drain proof does not reach it either. `make formal-sim` counts such
-beats and fails without them. abc pdr had not decided the drain proof,
-with both modes in one task, after 12 minutes of wall time.
+that wraps onto freed slots needs more, because the store that lands in a freed slot must wait
+for a free, which comes only after the ring's first store has landed and been validated. In
+split mode, with 2 entries per ring, this first happens at cycle 15. A proof of `journal_split`
+to a depth of 16 had not finished cycle 13 after 10 minutes of wall time, so `journal_wrap`
+reaches the case with a smaller environment instead: core 1 is silent and every request is a
+store, which leaves out the meetings of the two rings and of loads in the pipeline.
+`journal_split` checks those to 13 cycles. In a lockstep ring of 4 entries the case is not
+reached by cycle 16.
+
+In the drain tasks every cover is reached by cycle 11, and a depth of 13 checks two cycles more.
+A beat from a ring position past the end of the ring needs a free first, which comes at cycle
+11, so the drain proofs do not reach it either. `make formal-sim` counts such beats and fails
+without them. abc pdr had not decided the drain proof, with both modes in one task, after 12
+minutes of wall time.
 
 The recovery proof also passes with a bound of 27 cycles and fails with 26, so within its
 environment no recovery takes more than 27 cycles from the flag to the last restart. `make
@@ -317,7 +337,7 @@ as KNOWN without failing.
 | Device read order check of the memory model in split mode | limit | The memory model cannot tell which ring a write comes from, because every write carries ID 0. In split mode it gives a write to the context of the program window it falls in, and a write outside both windows to both contexts. A write of core 1 into core 0's window (after a switch to split mode in `drain_switch`) therefore counts for context 0 |
 | Close window seen from the tag flops | limit | `landing_rollback` decides that a VP had closing stores still landing from the reference model's entries and the tag flops of the block (written and validated bits, read through `srr_upset_sites`), and the campaign classes an upset entry as closing from the VP event and those bits. Only the choice and the class of the case depend on them. Every expected value comes from the reference model and the memory model |
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
-| Journal ownership with a wrapped ring (`make formal-journal_split`) | bounded proof short of a case | The proofs check 13 cycles. A store landing in a slot freed after its ring wrapped first appears at cycle 15 in split mode and after cycle 16 in lockstep, so neither task reaches it. It rests on `srr_journal_owner_checker`, `a_one_open_per_word` in simulation and the unbounded `ring` proof of the pointers |
+| Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles, two beyond the last cover at cycle 11, and do not reach a beat from a ring position past the end of the ring. `make formal-sim` checks the same properties on such beats. abc pdr had not decided the proof after 12 minutes |
 | Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
