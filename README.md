@@ -178,7 +178,9 @@ The inputs are free, apart from what the specification promises of them:
   ring and its place in the ring, so every beat matches exactly one entry. In the proof every
   other data bit is zero and only the low 11 address bits are free, which already reach across
   a page, because no decision of the drain reads the data. Yosys then removes the flops that can
-  only hold a constant. `make formal-sim` runs the same harness with full data and addresses.
+  only hold a constant, among them the upper bits of the beat buffers and the transaction table,
+  which have no reset and are read only after they are written. `make formal-sim` runs the same
+  harness with full data and addresses.
 - Each core of the recovery proof halts at most two cycles after abort, at any time after halt,
   and runs again after its restart. No commit record or trap report of a core arrives while it
   is halted, which leaves out records still in the stagger line at the halt and so only removes
