@@ -913,14 +913,44 @@ together with one flipped SRAM bit also escalates.
 Retry limit
 ~~~~~~~~~~~
 
-Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
-starts the restore again counts as a rollback too. An error flagged while the context aborts is
-not counted, because the abort already discards its epoch and a single upset can be reported in
-several cycles (a tag error of an open entry is reported until the discard). An error that would
-roll back or restart the restore when the count already equals RETRY_LIMIT escalates instead and
-is logged with cause 11.
-With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
-most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
+Each context counts the rollbacks of its current epoch and the restarts of their restores. The
+count starts from zero at every VP and at START and RESUME. An error that starts a rollback adds
+one, and so does an error that starts the restore again (see `Recovery`_). An error flagged while
+the context aborts, from the cycle after the flag of its rollback until the restore begins, is
+not counted, because the abort already discards the epoch. A single upset that is reported in
+several cycles (a tag error of an open entry is reported until the discard) is therefore counted
+once. An error that would roll back or restart the restore when the count already equals
+RETRY_LIMIT escalates instead and is logged with cause 11. With RETRY_LIMIT at 0 every such error
+escalates.
+
+An error that persists, such as a parity input held high, is flagged in every cycle and escalates
+on the (RETRY_LIMIT + 1)-th counted error. Its first flag starts the rollback. ``abort`` rises in
+the next cycle, the context stays in the abort for at least two cycles and until every core of
+the context has raised ``core_halted_i``, and the restore begins in the cycle after that. With the
+core bounds of `Requirements on the core`_, the restore therefore begins 3 or 4 cycles after the
+first flag. From then on the error of every cycle restarts the restore and adds one to the count,
+and no core is restarted. For RETRY_LIMIT = R, the escalation flag (see `Escalation`_) comes this
+many cycles after the first flag:
+
+.. list-table:: Escalation of an error flagged in every cycle
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - RETRY_LIMIT
+     - Cores halt one cycle after ``abort`` rises
+     - Cores halt two cycles after ``abort`` rises
+   * - 0
+     - 0
+     - 0
+   * - R of 1 or more
+     - R + 2
+     - R + 3
+   * - 3
+     - 5
+     - 6
+
+Every flagged error stops the drain in its own cycle, so from the first flag of such an error no
+new AW is presented on the memory port.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
