@@ -298,6 +298,11 @@ presented in cycle t is on the aligned stream in cycle t+1, and core 0's record 
 cycle t is in cycle t+3, so the two line up. The aligned stream counts retired instructions for
 the interval trigger and feeds the checkpoint.
 
+In lockstep the two records that line up form a compared pair. They differ when one is valid and
+the other is not, or when both are valid and any field differs. A difference is a commit mismatch
+(cause 1), flagged in the cycle in which the pair is on the aligned stream, so no VP takes the
+pair in.
+
 Each accepted store is kept in a pending-store queue of its core until its aligned commit record
 arrives. The record must match the queue's oldest entry in address, data and strobes. A mismatch,
 or a store commit that finds the queue empty, is a pending-store error (cause STORE_CHECK). The
@@ -924,30 +929,40 @@ RETRY_LIMIT escalates instead and is logged with cause 11. With RETRY_LIMIT at 0
 escalates.
 
 An error that persists, such as a parity input held high, is flagged in every cycle and escalates
-on the (RETRY_LIMIT + 1)-th counted error. Its first flag starts the rollback. ``abort`` rises in
-the next cycle, the context stays in the abort for at least two cycles and until every core of
-the context has raised ``core_halted_i``, and the restore begins in the cycle after that. With the
-core bounds of `Requirements on the core`_, the restore therefore begins 3 or 4 cycles after the
-first flag. From then on the error of every cycle restarts the restore and adds one to the count,
-and no core is restarted. For RETRY_LIMIT = R, the escalation flag (see `Escalation`_) comes this
-many cycles after the first flag:
+on the (RETRY_LIMIT + 1)-th counted error. Its first flag starts the rollback, and ``abort``
+rises in the next cycle. The context stays in the abort for at least two cycles and until every
+core of the context has raised ``core_halted_i``. In lockstep it also stays until the cores have
+been halted for three cycles of the abort, because core 0's last records and their parity
+inputs are then still in the stagger line. An error flagged with those records belongs to the
+discarded epoch, so it falls inside the abort. The restore begins in the cycle after the abort.
+From then on the error of every cycle restarts the restore and adds one to the count, and no
+core is restarted. For RETRY_LIMIT = R, the escalation flag (see `Escalation`_) therefore comes
+this many cycles after the first flag, with the core bounds of `Requirements on the core`_:
 
-.. list-table:: Escalation of an error flagged in every cycle
+.. list-table:: Escalation of an error flagged in every cycle, in cycles after the first flag
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 20 20 20 20 20
 
    * - RETRY_LIMIT
-     - Cores halt one cycle after ``abort`` rises
-     - Cores halt two cycles after ``abort`` rises
+     - Split, at most
+     - Split, cores halt one cycle after ``abort`` rises
+     - Lockstep, at most
+     - Lockstep, cores halt one cycle after ``abort`` rises
    * - 0
      - 0
      - 0
+     - 0
+     - 0
    * - R of 1 or more
-     - R + 2
      - R + 3
+     - R + 2
+     - R + 5
+     - R + 4
    * - 3
-     - 5
      - 6
+     - 5
+     - 8
+     - 7
 
 Every flagged error stops the drain in its own cycle, so from the first flag of such an error no
 new AW is presented on the memory port.
@@ -1388,7 +1403,9 @@ Bits   Field          Description
 
 **ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
 journal and drain errors and for a replay mismatch (the word of the re-executed load), the store
-address for a pending-store mismatch, and 0 where no address applies.
+address for a pending-store mismatch, the PC of a commit record for a commit mismatch, and 0
+where no address applies. A commit mismatch logs the PC of core 0's record of the compared pair,
+or the PC of core 1's record when core 0 presents none in that pair.
 
 **ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
 depend on the log being valid.

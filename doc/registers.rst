@@ -250,8 +250,10 @@ Bits   Field          Description
 ====== ============== ==========================================================================
 
 **ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
-journal and drain errors, the store address for a pending-store mismatch, and 0 where no address
-applies.
+journal and drain errors and for a replay mismatch (the word of the re-executed load), the store
+address for a pending-store mismatch, the PC of a commit record for a commit mismatch, and 0
+where no address applies. A commit mismatch logs the PC of core 0's record of the compared pair,
+or the PC of core 1's record when core 0 presents none in that pair.
 
 **ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
 depend on the log being valid.

@@ -195,7 +195,7 @@ module srr_commit_if
       context_store_check[0] = |(pending_check_error | pending_overflow);
       context_store_addr[0]  = pending_check_error[Leader] ? aligned[Leader].store_addr :
           aligned[Follower].store_addr;
-      context_pc[0] = leading[Follower].pc;
+      context_pc[0] = leading[Leader].valid ? leading[Leader].pc : leading[Follower].pc;
       commit_seq_pending_empty_o[0] = &pending_empty && !(|pending_check_error);
       for (int context_index = 1; context_index < NumContexts; context_index++) begin
         context_mismatch[context_index]           = 1'b0;

@@ -238,6 +238,7 @@ module srr_sequencer
         .clk_i                    (clk_i),
         .rst_ni                   (rst_ni),
         .active_i                 (active[ctx]),
+        .lockstep_i               (lockstep),
         .cfg_interval_i           (cfg_i.interval),
         .cfg_retry_limit_i        (cfg_i.retry_limit),
         .command_i                (apb_seq_command_i),

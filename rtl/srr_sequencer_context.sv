@@ -6,6 +6,7 @@ module srr_sequencer_context
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 active_i,
+    input  logic                                 lockstep_i,
     input  logic             [IntervalWidth-1:0] cfg_interval_i,
     input  logic             [   RetryWidth-1:0] cfg_retry_limit_i,
     input  srr_command_t                         command_i,
@@ -57,6 +58,12 @@ module srr_sequencer_context
   localparam int unsigned QuietCycles = StaggerCycles + 2;
   localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
 
+  // Halted cycles before an abort ends in lockstep. Core 0's last records and their parity are
+  // still in the stagger line when the cores halt. An error flagged with them belongs to the
+  // discarded epoch, so it must fall inside the abort and not restart the restore.
+  localparam int unsigned AbortHaltCycles = StaggerCycles;
+  localparam int unsigned HaltWidth = $clog2(AbortHaltCycles + 1);
+
   localparam int unsigned AgeWidth = $clog2(RestoreBeats + 1);
 
   // Commit records are masked until the commit line has emptied behind the halted cores. The
@@ -84,6 +91,7 @@ module srr_sequencer_context
   logic           [CountWidth-1:0] count_next;
   logic           [DeferWidth-1:0] defer_count_q;
   logic           [QuietWidth-1:0] quiet_count_q;
+  logic           [ HaltWidth-1:0] abort_halted_q;
   logic           [RetryWidth-1:0] retry_count_q;
   logic           [  AgeWidth-1:0] restore_age_q;
   logic           [  AgeWidth-1:0] restore_age_d;
@@ -107,6 +115,7 @@ module srr_sequencer_context
   logic                            interval_hit;
   logic                            device_trigger;
   logic                            quiet;
+  logic                            abort_quiet;
   logic                            drain_trigger;
   logic                            system_trigger;
   logic                            trigger;
@@ -229,7 +238,7 @@ module srr_sequencer_context
         end
       end
       S_ABORTING: begin
-        if (abort_wait_q && cores_halted_i) begin
+        if (abort_wait_q && cores_halted_i && abort_quiet) begin
           state_d = S_RESTORING;
           restore_d = 1'b1;
           checkpoint_discard_d = 1'b1;
@@ -350,6 +359,21 @@ module srr_sequencer_context
       quiet_count_q <= '0;
     end
   end
+
+  // Halted cycles of the abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_halted_q <= '0;
+    end else if (state_q == S_ABORTING && cores_halted_i) begin
+      if (abort_halted_q != HaltWidth'(AbortHaltCycles)) begin
+        abort_halted_q <= abort_halted_q + 1'b1;
+      end
+    end else begin
+      abort_halted_q <= '0;
+    end
+  end
+
+  assign abort_quiet = !lockstep_i || abort_halted_q == HaltWidth'(AbortHaltCycles);
 
   // Note the first restart of the current restore
   always_ff @(posedge clk_i or negedge rst_ni) begin
