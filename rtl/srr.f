@@ -2,6 +2,7 @@
 rtl/srr_pkg.sv
 rtl/srr_hsiao_pkg.sv
 rtl/srr_apb_counter.sv
+rtl/srr_apb_counters.sv
 rtl/srr_apb_regs.sv
 rtl/srr_apb_selftest.sv
 rtl/srr_checkpoint.sv

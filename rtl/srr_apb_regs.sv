@@ -61,7 +61,6 @@ module srr_apb_regs
   localparam offset_t OffsetStReqResult = 12'h184;
   localparam offset_t OffsetStTagCommand = 12'h188;
   localparam offset_t OffsetStTagStatus = 12'h18C;
-  localparam offset_t OffsetPeakOccupancy = 12'h294;
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5352_0100;
   localparam logic [IntervalWidth-1:0] IntervalReset = IntervalWidth'(256);
@@ -79,129 +78,74 @@ module srr_apb_regs
   localparam int unsigned IrqDrainError = 2;
   localparam int unsigned IrqDrained = 3;
 
-  // Counters: error count, commits, VPs by trigger, rollbacks by cause, error classes, stalls
-  localparam int unsigned NumCounters = 23;
-  localparam int unsigned CounterErrors = 0;
-  localparam int unsigned CounterCommit = 1;
-  localparam int unsigned CounterVp = 3;
-  localparam int unsigned NumVpCauses = 6;
-  localparam int unsigned CounterRollback = 9;
-  localparam int unsigned NumRollbackCauses = 9;
-  localparam int unsigned CounterCorrected = 18;
-  localparam int unsigned CounterUncorrectable = 19;
-  localparam int unsigned CounterSlverr = 20;
-  localparam int unsigned CounterFullStall = 21;
-  localparam int unsigned CounterIncrementWidth = 2;
-
-  localparam offset_t CounterOffset[NumCounters] = '{
-      12'h088,
-      12'h200,
-      12'h204,
-      12'h210,
-      12'h214,
-      12'h218,
-      12'h21C,
-      12'h220,
-      12'h224,
-      12'h244,
-      12'h248,
-      12'h24C,
-      12'h250,
-      12'h254,
-      12'h258,
-      12'h25C,
-      12'h260,
-      12'h274,
-      12'h280,
-      12'h284,
-      12'h288,
-      12'h28C,
-      12'h290
-  };
-
-  localparam srr_error_cause_e RollbackCause[NumRollbackCauses] = '{
-      ERR_COMMIT_MISMATCH,
-      ERR_AXI_MISMATCH,
-      ERR_PARITY,
-      ERR_STORE_CHECK,
-      ERR_JOURNAL_SINGLE,
-      ERR_JOURNAL_DOUBLE,
-      ERR_TAG_PARITY,
-      ERR_CHECKPOINT_ECC,
-      ERR_DEVICE_REPLAY
-  };
-
   // APB phases
-  logic                                                                response_capture;
-  logic                                                                apb_access;
-  offset_t                                                             address;
-  srr_word_t                                                           write_data;
+  logic                                                    response_capture;
+  logic                                                    apb_access;
+  offset_t                                                 address;
+  srr_word_t                                               write_data;
 
   // Decode results
-  logic                                                                read_hit;
-  logic                                                                write_legal;
-  srr_word_t                                                           read_data;
-  logic                                                                window_open;
-  logic                                                                command_legal;
+  logic                                                    read_hit;
+  logic                                                    write_legal;
+  srr_word_t                                               read_data;
+  logic                                                    window_open;
+  logic                                                    command_legal;
 
   // Registered response and write decision
-  logic                                                                pready_q;
-  srr_word_t                                                           prdata_q;
-  logic                                                                pslverr_q;
-  logic                                                                write_pending_q;
-  logic                                                                write_now;
+  logic                                                    pready_q;
+  srr_word_t                                               prdata_q;
+  logic                                                    pslverr_q;
+  logic                                                    write_pending_q;
+  logic                                                    write_now;
 
   // Configuration and control
-  srr_mode_e                                                           mode_q;
-  logic                                                                selftest_q;
-  logic             [    IntervalWidth-1:0]                            interval_q;
-  logic             [   OccupancyWidth-1:0]                            watermark_q;
-  logic             [       RetryWidth-1:0]                            retry_limit_q;
-  logic             [         NumCores-1:0][            AddrWidth-3:0] boot_word_q;
-  srr_region_t      [       NumRegions-1:0]                            region_q;
-  logic                                                                started_q;
-  logic                                                                drain_pending_q;
-  srr_command_t                                                        command_q;
+  srr_mode_e                                               mode_q;
+  logic                                                    selftest_q;
+  logic             [    IntervalWidth-1:0]                interval_q;
+  logic             [   OccupancyWidth-1:0]                watermark_q;
+  logic             [       RetryWidth-1:0]                retry_limit_q;
+  logic             [         NumCores-1:0][AddrWidth-3:0] boot_word_q;
+  srr_region_t      [       NumRegions-1:0]                region_q;
+  logic                                                    started_q;
+  logic                                                    drain_pending_q;
+  srr_command_t                                            command_q;
 
   // Error log
-  logic                                                                log_valid_q;
-  srr_error_cause_e                                                    log_cause_q;
-  logic                                                                log_context_q;
-  logic                                                                log_validated_q;
-  logic                                                                log_uncorrectable_q;
-  logic             [JournalCheckWidth-1:0]                            log_syndrome_q;
-  srr_addr_t                                                           log_addr_q;
-  logic                                                                log_clear;
+  logic                                                    log_valid_q;
+  srr_error_cause_e                                        log_cause_q;
+  logic                                                    log_context_q;
+  logic                                                    log_validated_q;
+  logic                                                    log_uncorrectable_q;
+  logic             [JournalCheckWidth-1:0]                log_syndrome_q;
+  srr_addr_t                                               log_addr_q;
+  logic                                                    log_clear;
 
   // Interrupts
-  logic             [       NumIrqBits-1:0]                            irq_status_q;
-  logic             [       NumIrqBits-1:0]                            irq_enable_q;
-  logic             [       NumIrqBits-1:0]                            irq_set;
-  logic             [       NumIrqBits-1:0]                            irq_clear;
-  logic                                                                drained_q;
+  logic             [       NumIrqBits-1:0]                irq_status_q;
+  logic             [       NumIrqBits-1:0]                irq_enable_q;
+  logic             [       NumIrqBits-1:0]                irq_set;
+  logic             [       NumIrqBits-1:0]                irq_clear;
+  logic                                                    drained_q;
 
   // Self-test storage
-  logic             [ JournalInfoWidth-1:0]                            st_journal_pattern_q;
-  logic             [                 15:0]                            st_journal_flip_q;
-  srr_word_t                                                           st_checkpoint_pattern_q;
-  logic             [                 15:0]                            st_checkpoint_flip_q;
-  srr_word_t                                                           st_compare_pattern_q;
-  logic             [                  8:0]                            st_compare_flip_q;
-  srr_word_t                                                           st_request_pattern_q;
-  logic             [                  8:0]                            st_request_flip_q;
-  srr_st_verdict_t  [    SelftestSlots-1:0]                            st_journal_result;
-  srr_st_verdict_t  [    SelftestSlots-1:0]                            st_checkpoint_result;
-  logic                                                                st_compare_mismatch;
-  logic                                                                st_request_mismatch;
-  logic                                                                tag_start_q;
-  logic                                                                tag_busy;
+  logic             [ JournalInfoWidth-1:0]                st_journal_pattern_q;
+  logic             [                 15:0]                st_journal_flip_q;
+  srr_word_t                                               st_checkpoint_pattern_q;
+  logic             [                 15:0]                st_checkpoint_flip_q;
+  srr_word_t                                               st_compare_pattern_q;
+  logic             [                  8:0]                st_compare_flip_q;
+  srr_word_t                                               st_request_pattern_q;
+  logic             [                  8:0]                st_request_flip_q;
+  srr_st_verdict_t  [    SelftestSlots-1:0]                st_journal_result;
+  srr_st_verdict_t  [    SelftestSlots-1:0]                st_checkpoint_result;
+  logic                                                    st_compare_mismatch;
+  logic                                                    st_request_mismatch;
+  logic                                                    tag_start_q;
+  logic                                                    tag_busy;
 
   // Counters
-  logic             [      NumCounters-1:0]                            counter_hit;
-  logic             [      NumCounters-1:0]                            counter_clear;
-  logic             [      NumCounters-1:0][CounterIncrementWidth-1:0] counter_increment;
-  logic             [      NumCounters-1:0][            DataWidth-1:0] counter_value;
-  logic             [   OccupancyWidth-1:0]                            peak_occupancy_q;
+  logic                                                    counter_hit;
+  srr_word_t                                               counter_read_data;
 
   assign apb_access = apb_req_i.psel && apb_req_i.penable;
   assign address = apb_req_i.paddr;
@@ -212,13 +156,6 @@ module srr_apb_regs
 
   // Mode, interval and regions change only while every core is halted
   assign window_open = !started_q || (seq_apb_drained_i && drain_pending_q);
-
-  // Match counter offsets
-  always_comb begin
-    for (int unsigned index = 0; index < NumCounters; index++) begin
-      counter_hit[index] = address == CounterOffset[index];
-    end
-  end
 
   // Check one command bit against the block state
   always_comb begin
@@ -241,13 +178,9 @@ module srr_apb_regs
     write_legal = 1'b0;
     read_data = '0;
 
-    if (|counter_hit) begin
+    if (counter_hit) begin
       write_legal = 1'b1;
-      for (int unsigned index = 0; index < NumCounters; index++) begin
-        if (counter_hit[index]) begin
-          read_data = counter_value[index];
-        end
-      end
+      read_data   = counter_read_data;
     end else if (address >= OffsetRegionFirst && address <= OffsetRegionLast) begin
       write_legal = window_open;
       if (address[2]) begin
@@ -361,10 +294,6 @@ module srr_apb_regs
         OffsetStReqResult: read_data[0] = st_request_mismatch;
         OffsetStTagCommand: write_legal = (write_data == DataWidth'(1)) && selftest_q && !tag_busy;
         OffsetStTagStatus: read_data = tag_status_word(journal_apb_tag_st_i, tag_start_q);
-        OffsetPeakOccupancy: begin
-          read_data   = DataWidth'(peak_occupancy_q);
-          write_legal = 1'b1;
-        end
         default: read_hit = 1'b0;
       endcase
     end
@@ -599,65 +528,19 @@ module srr_apb_regs
 
   assign irq_o = |(irq_status_q & irq_enable_q) || seq_apb_escalated_i;
 
-  // Counter events
-  always_comb begin
-    counter_increment = '0;
-    counter_increment[CounterErrors] = CounterIncrementWidth'(seq_apb_error_i.valid);
-    for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
-      counter_increment[CounterCommit+ctx] = CounterIncrementWidth'(seq_apb_events_i.commit[ctx]);
-      for (int unsigned cause = 0; cause < NumVpCauses; cause++) begin
-        if (seq_apb_events_i.vp[ctx]
-            && seq_apb_events_i.vp_cause[ctx] == srr_vp_cause_e'(cause)) begin
-          counter_increment[CounterVp+cause] += CounterIncrementWidth'(1);
-        end
-      end
-      for (int unsigned cause = 0; cause < NumRollbackCauses; cause++) begin
-        if (seq_apb_events_i.rollback[ctx]
-            && seq_apb_events_i.rollback_cause[ctx] == RollbackCause[cause]) begin
-          counter_increment[CounterRollback+cause] += CounterIncrementWidth'(1);
-        end
-      end
-    end
-    counter_increment[CounterCorrected] = CounterIncrementWidth'(seq_apb_events_i.corrected);
-    counter_increment[CounterUncorrectable] =
-        CounterIncrementWidth'(seq_apb_events_i.uncorrectable);
-    counter_increment[CounterSlverr] = CounterIncrementWidth'(seq_apb_events_i.drain_error);
-    for (int unsigned core = 0; core < NumCores; core++) begin
-      counter_increment[CounterFullStall+core] =
-          CounterIncrementWidth'(port_apb_full_stall_i[core]);
-    end
-  end
-
-  // Clear a counter on any write to it
-  always_comb begin
-    for (int unsigned index = 0; index < NumCounters; index++) begin
-      counter_clear[index] = write_now && counter_hit[index];
-    end
-  end
-
-  for (genvar index = 0; index < NumCounters; index++) begin : g_counter
-    srr_apb_counter #(
-        .Width         (DataWidth),
-        .IncrementWidth(CounterIncrementWidth)
-    ) u_counter (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (counter_clear[index]),
-        .increment_i(counter_increment[index]),
-        .count_o    (counter_value[index])
-    );
-  end
-
-  // Peak journal occupancy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_occupancy_q <= '0;
-    end else if (write_now && address == OffsetPeakOccupancy) begin
-      peak_occupancy_q <= '0;
-    end else if (journal_apb_occupancy_i > peak_occupancy_q) begin
-      peak_occupancy_q <= journal_apb_occupancy_i;
-    end
-  end
+  // Event counters and peak occupancy
+  srr_apb_counters u_counters (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .address_i              (address),
+      .write_i                (write_now),
+      .seq_apb_events_i       (seq_apb_events_i),
+      .seq_apb_error_valid_i  (seq_apb_error_i.valid),
+      .journal_apb_occupancy_i(journal_apb_occupancy_i),
+      .port_apb_full_stall_i  (port_apb_full_stall_i),
+      .hit_o                  (counter_hit),
+      .read_data_o            (counter_read_data)
+  );
 
   // Lay out a self-test result register
   function automatic srr_word_t result_word(srr_st_verdict_t result);

@@ -1,8 +1,6 @@
 // APB register block checker binding
 
-bind srr_apb_regs srr_apb_regs_checker #(
-    .NumCounters(NumCounters)
-) u_apb_regs_checker (
+bind srr_apb_regs srr_apb_regs_checker u_apb_regs_checker (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .apb_req_i          (apb_req_i),
@@ -16,7 +14,5 @@ bind srr_apb_regs srr_apb_regs_checker #(
     .irq_o              (irq_o),
     .log_valid_q        (log_valid_q),
     .log_clear          (log_clear),
-    .log_addr_q         (log_addr_q),
-    .counter_clear      (counter_clear),
-    .counter_value      (counter_value)
+    .log_addr_q         (log_addr_q)
 );

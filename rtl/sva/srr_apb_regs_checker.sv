@@ -2,25 +2,21 @@
 
 module srr_apb_regs_checker
   import srr_pkg::*;
-#(
-    parameter int unsigned NumCounters = 23
-) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input srr_apb_req_t                                  apb_req_i,
-    input srr_apb_rsp_t                                  apb_rsp_o,
-    input srr_config_t                                   cfg_o,
-    input srr_command_t                                  apb_seq_command_o,
-    input logic                                          window_open,
-    input logic                                          seq_apb_escalated_i,
-    input logic         [            3:0]                irq_status_q,
-    input logic         [            3:0]                irq_enable_q,
-    input logic                                          irq_o,
-    input logic                                          log_valid_q,
-    input logic                                          log_clear,
-    input srr_addr_t                                     log_addr_q,
-    input logic         [NumCounters-1:0]                counter_clear,
-    input logic         [NumCounters-1:0][DataWidth-1:0] counter_value
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input srr_apb_req_t       apb_req_i,
+    input srr_apb_rsp_t       apb_rsp_o,
+    input srr_config_t        cfg_o,
+    input srr_command_t       apb_seq_command_o,
+    input logic               window_open,
+    input logic               seq_apb_escalated_i,
+    input logic         [3:0] irq_status_q,
+    input logic         [3:0] irq_enable_q,
+    input logic               irq_o,
+    input logic               log_valid_q,
+    input logic               log_clear,
+    input srr_addr_t          log_addr_q
 );
 
   // Fields checked elsewhere
@@ -76,14 +72,5 @@ module srr_apb_regs_checker
     log_valid_q && !log_clear |=> log_valid_q && $stable(
       log_addr_q
   ));
-
-  // Counters never wrap
-  for (genvar index = 0; index < NumCounters; index++) begin : g_counter
-    counter_monotonic :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !counter_clear[index] |=> counter_value[index] >= $past(
-        counter_value[index]
-    ));
-  end
 
 endmodule

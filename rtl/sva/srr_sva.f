@@ -1,4 +1,5 @@
 # Bound assertion checkers
+rtl/sva/srr_apb_counters_checker.sv
 rtl/sva/srr_apb_regs_checker.sv
 rtl/sva/srr_checkpoint_checker.sv
 rtl/sva/srr_commit_if_checker.sv
@@ -14,6 +15,7 @@ rtl/sva/srr_mem_port_checker.sv
 rtl/sva/srr_recovery_checker.sv
 rtl/sva/srr_sequencer_checker.sv
 rtl/sva/srr_tag_selftest_checker.sv
+rtl/sva/srr_apb_counters_bind.sv
 rtl/sva/srr_apb_regs_bind.sv
 rtl/sva/srr_checkpoint_bind.sv
 rtl/sva/srr_commit_if_bind.sv

@@ -2,8 +2,11 @@ rtl/srr_pkg.sv
 rtl/srr_hsiao_pkg.sv
 rtl/srr_hsiao_enc.sv
 rtl/srr_apb_counter.sv
+rtl/srr_apb_counters.sv
 rtl/srr_apb_selftest.sv
 rtl/srr_apb_regs.sv
+rtl/sva/srr_apb_counters_checker.sv
 rtl/sva/srr_apb_regs_checker.sv
+rtl/sva/srr_apb_counters_bind.sv
 rtl/sva/srr_apb_regs_bind.sv
 dv/unit/regmap/srr_regmap_tb.sv

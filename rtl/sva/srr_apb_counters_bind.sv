@@ -1,0 +1,10 @@
+// APB event counter checker binding
+
+bind srr_apb_counters srr_apb_counters_checker #(
+    .NumCounters(NumCounters)
+) u_apb_counters_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .counter_clear(counter_clear),
+    .counter_value(counter_value)
+);

@@ -121,7 +121,7 @@ is still found, but the rows have not been run against that RTL.
 | M04 | forward | data | or-and | `rtl/srr_forward_memory.sv:105` | killed |
 | M05 | forward | data | or-and | `rtl/srr_forward_bank.sv:126` | killed by the new check |
 | M06 | coreside | control | drop-not | `rtl/srr_core_port.sv:406` | killed |
-| M07 | sequencer | control | eq-ne | `rtl/srr_apb_regs.sv:535` | killed |
+| M07 | sequencer | control | eq-ne | `rtl/srr_apb_counters.sv:95` | killed |
 | M08 | journal | data | eq-ne | `rtl/srr_journal.sv:720` | killed |
 | M09 | sequencer | control | zero-one | `rtl/srr_apb_regs.sv:379` | killed |
 | M10 | journal | control | land-lor | `rtl/srr_journal.sv:494` | killed |
