@@ -102,7 +102,7 @@ Units
      - Per context the epoch state machine, VP triggers and conditions, the deferral hold, the
        trap window, rollback, retry limit, escalation and the drain handshake.
    * - Registers
-     - ``srr_apb_regs.sv``, ``srr_apb_counter.sv``
+     - ``srr_apb_regs.sv``, ``srr_apb_counters.sv``, ``srr_apb_counter.sv``
      - APB4 slave with configuration, commands, status, error log, interrupts and counters.
    * - Shared pieces
      - ``srr_pkg.sv``, ``srr_hsiao_pkg.sv``, ``srr_hsiao_enc.sv``, ``srr_hsiao_dec.sv``,
@@ -596,27 +596,41 @@ core 0 in lockstep.
 
 .. list-table:: Recovery sequence (core halting one cycle after abort)
    :header-rows: 1
-   :widths: 14 86
+   :widths: 14 14 72
 
-   * - Cycle
+   * - Split
+     - Lockstep
      - Action
    * - D+1
+     - D+1
      - The report reaches the sequencer, which chooses rollback or escalation (retry count, trap
        window). No VP is taken in this cycle.
    * - D+2
+     - D+2
      - Abort to the cores of the context, journal discard, and squash of the ports, forwarding
        and the commit records, stagger line included.
    * - D+3
+     - D+3
      - The cores report halted.
    * - D+4
+     - D+6
      - Restore pulse and checkpoint discard
    * - D+7 to D+22
+     - D+9 to D+24
      - Restore beats
    * - D+23
-     - Restart of core 0 (split: core c). The port of each core leaves squash when its core
-       restarts.
-   * - D+25
+     - D+25
+     - Restart of core c in split mode, of core 0 in lockstep. The port of each core leaves
+       squash when its core restarts.
+   * -
+     - D+27
      - Restart of core 1 in lockstep
+
+In lockstep the abort lasts until the cores have been halted for three cycles. Core 0's last
+records and the parity inputs that go with them are still in the stagger line when the cores
+halt, and a parity report on one of them is flagged up to two cycles after the halt. The wait
+keeps that report inside the abort, where it changes nothing, so one upset that core 0 reports
+on several records starts one rollback and is counted once toward the retry limit.
 
 The trap window counts the trap and SYSTEM retirements that the commit interface reports ahead
 of squash and stagger. A SYSTEM instruction that retires while the abort takes effect, or that
@@ -883,11 +897,12 @@ Budgets
        slack at the slow corner before placement.
    * - Recovery
      - 48 cycles
-     - D+25 in lockstep and D+23 in split mode by the sequence above, 27 cycles from core 0's
-       parity pin in lockstep. The top-level runs measured at most 23 cycles from abort to the
-       last restart, and 32 with a second error during the restore (``restore_error``). With
-       a second error flagged in the cycle of the last restore beat, ``make unit-sequencer``
-       measures 22 cycles from that flag to core 1's restart in lockstep and 20 in split mode.
+     - D+27 in lockstep and D+23 in split mode by the sequence above, 29 cycles from core 0's
+       parity pin in lockstep. Before the lockstep abort waited for the stagger line, the
+       top-level runs measured at most 23 cycles from abort to the last restart, and 32 with a
+       second error during the restore (``restore_error``). With a second error flagged in the
+       cycle of the last restore beat, ``make unit-sequencer`` measures 22 cycles from that flag
+       to core 1's restart in lockstep and 20 in split mode.
    * - Commit-rate loss
      - Under 2% at interval 256
      - ``make perf`` measured 0.00% in both modes after the epoch close of `Validation points`_,
@@ -955,7 +970,7 @@ Where the rules sit
      - ``srr_core_port.sv``, ``srr_device_replay.sv``, ``srr_forward_memory.sv``, assertions in
        ``srr_device_replay_checker.sv``
    * - Registers, error log, counters, interrupt
-     - ``srr_apb_regs.sv``, ``srr_apb_counter.sv``
+     - ``srr_apb_regs.sv``, ``srr_apb_counters.sv``, ``srr_apb_counter.sv``
 
 Protocol models
 ---------------
