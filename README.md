@@ -132,7 +132,7 @@ are concurrent assertions in the bound checkers listed below.
 | `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 60 s | passes |
 | `journal` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 8 entries, two word addresses, both modes | smtbmc (boolector) | 12 cycles | 45 s | passes |
 | `drain` | A memory write carries only validated bytes, each store at most once and with its newest bytes, an entry allocated after another drains after it, and a validated store has reached memory when its ring reads empty | `srr_journal` and `srr_drain`, 4 entries, two word addresses, both modes, a memory that answers B at any time with OKAY, SLVERR or DECERR | smtbmc (yices) | 16 cycles | 2 min 27 s | passes |
-| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 35 s | passes |
+| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 61 s | passes |
 
 The CPU times were measured with `make formal-<task>` on a 2-core machine that ran other jobs.
 `make -j1 formal`, all seven tasks and `formal-sim`, took 361 s of CPU time there.
@@ -177,9 +177,9 @@ checkers below check them in simulation. A journal run to a depth of 14 had not 
 cycle after 4 minutes, and a drain run to a depth of 18 had not finished its 18th cycle after 28
 minutes. abc pdr did not decide the journal proof within 6 minutes.
 
-The recovery proof also passes with a bound of 27 cycles and fails with 26, so within its
-environment no recovery takes more than 27 cycles from the flag to the last restart. `make
-unit-sequencer` measures 25.
+The recovery proof also passes with a bound of 29 cycles and fails with 28, so within its
+environment no recovery takes more than 29 cycles from the flag to the last restart. `make
+unit-sequencer` measures 27.
 
 The same properties are concurrent assertions in these bound checkers, listed in
 `rtl/sva/srr_sva.f` and in the file lists of the unit testbenches:
