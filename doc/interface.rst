@@ -815,7 +815,7 @@ stores are still landing (see `Journal errors at a VP`_).
    * - SLVERR or DECERR on a drain write (10)
      - Not applicable
      - Logged, interrupt, entry freed
-   * - Rollbacks of one epoch above RETRY_LIMIT (11)
+   * - Rollbacks and restore restarts of one epoch above RETRY_LIMIT (11)
      - Escalation
      - Not applicable
    * - Any error after a trap or SYSTEM commit, before its VP (12)
@@ -1351,9 +1351,10 @@ write of any other value gets PSLVERR. Bits 31:11 read 0.
 holds at least WATERMARK entries (WATERMARK/2, rounded down, per ring in split mode) and its open
 epoch is not empty. Legal values are 1 to 128, other values get PSLVERR.
 
-**RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch RETRY_LIMIT times.
-The next error of that epoch escalates and is logged with cause 11 (retry limit). With 0 every
-error that would roll back escalates instead. A VP starts a new count.
+**RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch, or restart its
+restore, RETRY_LIMIT times in all. The next error of that epoch that would roll back or restart
+the restore escalates and is logged with cause 11 (retry limit). With 0 every such error
+escalates. A VP starts a new count (see `Retry limit`_).
 
 **OCCUPANCY (0x01C)**, bits 7:0, the number of occupied journal entries of both rings in the
 previous cycle.
@@ -1425,7 +1426,7 @@ Code  Name                   Source
 8     CHECKPOINT_ECC         Checkpoint ECC
 9     JOURNAL_STATE          Journal written and validated bits against the pointers
 10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write
-11    RETRY_LIMIT            Rollbacks of one epoch above RETRY_LIMIT
+11    RETRY_LIMIT            Rollbacks and restarts of one epoch above RETRY_LIMIT
 12    SYSTEM_WINDOW          Error after a trap or SYSTEM commit, before its VP
 13    DEVICE_REPLAY          Re-executed device load does not match the replay entry
 ===== ====================== ==========================================================
