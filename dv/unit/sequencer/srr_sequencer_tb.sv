@@ -876,6 +876,100 @@ module srr_sequencer_tb;
     expect_write(RegCommand, CommandForce, 1'b1, "no commands after escalation");
   endtask
 
+  // An error flagged in every cycle escalates on the (RETRY_LIMIT + 1)-th counted error, at the
+  // cycle of the Retry limit section for cores that halt two cycles after abort rises
+  task automatic test_held_error(input bit split, input int unsigned limit);
+    int unsigned first_flag;
+    int unsigned expected;
+    int unsigned waited;
+    int unsigned restarts;
+    string what;
+    what = $sformatf("held error, %s, RETRY_LIMIT %0d", split ? "split" : "lockstep", limit);
+    $display("test: %s", what);
+    reset_block();
+    expect_write(RegRetryLimit, 32'(limit), 1'b0, "retry limit");
+    start_cores(split);
+    wait_cycles(4);
+
+    // Raise the report and hold it until the escalation
+    @(negedge clk);
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h0,
+        syndrome: 8'h0
+    };
+    first_flag = cycle;
+    restarts = 0;
+    waited = 0;
+    while (!escalated && waited < 100) begin
+      @(negedge clk);
+      if (core_restart != '0) restarts++;
+      waited++;
+    end
+    commit_error[0] = '0;
+
+    // Check the escalation flag, the cycle before the request rises
+    expected = (limit == 0) ? 0 : limit + (split ? 3 : 5);
+    wait_cycles(2);
+    check(escalated, {what, ": escalates"});
+    check(escalated_cycle - 1 - first_flag == expected, $sformatf(
+          "%s: escalation flag %0d cycles after the first flag, expected %0d",
+          what,
+          escalated_cycle - 1 - first_flag,
+          expected
+          ));
+    check(restarts == 0, $sformatf("%s: %0d restarts with the error held", what, restarts));
+    $display("  escalation flag %0d cycles after the first flag", escalated_cycle - 1 - first_flag);
+  endtask
+
+  // A report in the last cycle of the abort is not counted, one in the first restore cycle is
+  task automatic test_abort_end(input bit split, input bit after_abort);
+    int unsigned offset;
+    logic [31:0] data;
+    string what;
+
+    // Cores halt two cycles after abort rises, and in lockstep the abort waits two more cycles
+    offset = (split ? 3 : 5) + int'(after_abort);
+    what = $sformatf(
+        "abort end, %s, second report %0d cycles after the first",
+        split ? "split" : "lockstep",
+        offset
+    );
+    $display("test: %s", what);
+    reset_block();
+    expect_write(RegRetryLimit, 32'd1, 1'b0, "retry limit 1");
+    start_cores(split);
+    wait_cycles(4);
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    repeat (offset - 1) @(negedge clk);
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h0,
+        syndrome: 8'h0
+    };
+    check(cycle - last_error_cycle[0] == offset, $sformatf(
+          "%s: second report %0d cycles after the first", what, cycle - last_error_cycle[0]));
+    check(ctx_state[0] == (after_abort ? CTX_RESTORING : CTX_ABORTING), $sformatf(
+          "%s: context state %s", what, ctx_state[0].name()));
+    @(negedge clk);
+    commit_error[0] = '0;
+    wait_cycles(2);
+    check(escalated == after_abort, $sformatf("%s: escalated %0d", what, escalated));
+    if (!after_abort) begin
+      wait_state(0, CTX_RUNNING, 60, what);
+      check(restore_pulses[0] == 2, $sformatf(
+            "%s: %0d restore pulses, expected the boot and one rollback", what, restore_pulses[0]));
+      read_register(RegRbParity, data);
+      check(data == 1, $sformatf("%s: CNT_RB_PARITY %0d", what, data));
+    end
+  endtask
+
   // An error after a SYSTEM commit, before its VP, escalates
   task automatic test_system_window();
     logic [31:0] data;
@@ -1233,6 +1327,7 @@ module srr_sequencer_tb;
   endtask
 
   string test_name;
+  int unsigned held_limits[3] = '{0, 1, 3};
 
   initial begin
     passed = 0;
@@ -1253,6 +1348,18 @@ module srr_sequencer_tb;
       test_restore_between_restarts();
     end
     if (test_name == "all" || test_name == "retry_limit") test_retry_limit();
+    if (test_name == "all" || test_name == "held_error") begin
+      foreach (held_limits[index]) begin
+        test_held_error(1'b0, held_limits[index]);
+        test_held_error(1'b1, held_limits[index]);
+      end
+    end
+    if (test_name == "all" || test_name == "abort_end") begin
+      test_abort_end(1'b0, 1'b0);
+      test_abort_end(1'b0, 1'b1);
+      test_abort_end(1'b1, 1'b0);
+      test_abort_end(1'b1, 1'b1);
+    end
     if (test_name == "all" || test_name == "system_window") test_system_window();
     if (test_name == "all" || test_name == "system_vp") test_system_vp();
     if (test_name == "all" || test_name == "system_late") test_system_late();
