@@ -459,20 +459,20 @@ Findings
        keeps running during a rollback. In lockstep the same input leaves the block restoring
        with no escalation.
      - Medium
-     - The sequencer counts every restart of the restore toward RETRY_LIMIT (at most 15). It did
-       not count reports flagged while the context aborted, and the commit squash masked the
-       parity inputs, so a stuck input escalated only on the 16th cycle with RETRY_LIMIT 3. Now an
-       error flagged during the abort counts as a rollback and the parity inputs are flagged
-       during the whole rollback, so a persistent error escalates on its report
-       RETRY_LIMIT + 1 and the drain of the other ring stops for at most 16 cycles. The Retry
-       limit and Errors sections of the interface specification say so.
-     - ``parity_stuck`` holds a parity input high in lockstep and split mode with writes in
-       flight and passes. Every variant escalates with no write after the flag and no restart,
-       3 cycles after the first flag with RETRY_LIMIT 3 (the 4th error) and at the first flag
-       with RETRY_LIMIT 0, and ERR_ADDR reads 0. Before the fix the escalation came 15 cycles
-       after the first flag with RETRY_LIMIT 3, and ERR_ADDR held a program address.
-       ``make unit-sequencer`` (``abort_retry``) holds an error for three cycles with
-       RETRY_LIMIT 2 and sees the escalation on the third.
+     - The sequencer counts every rollback and every restart of the restore toward RETRY_LIMIT
+       (at most 15), and the parity inputs are flagged during the whole rollback. An error flagged
+       while the context aborts is not counted, because one upset can be reported in several
+       cycles (an open tag error is reported until the discard). In lockstep the abort lasts
+       until the cores have been halted for three cycles, so that a parity report that comes with
+       one of core 0's records still in the stagger line falls inside it as well. A persistent
+       error therefore escalates on its (RETRY_LIMIT + 1)-th counted error, at the cycle given in
+       the Retry limit section of the interface specification (R + 2 to R + 5 cycles after the
+       first flag), and the drain of the other ring stops for at most 18 cycles in split mode.
+     - ``make unit-sequencer`` (``held_error``) holds an error high with RETRY_LIMIT 0, 1 and 3
+       in both modes and sees the escalation R + 3 cycles after the first flag in split mode and
+       R + 5 in lockstep (its cores halt two cycles after abort rises), with no restart.
+       ``abort_end`` sees a second report in the last cycle of the abort change nothing and one
+       in the first restore cycle escalate with RETRY_LIMIT 1. Top level: ``parity_stuck``.
    * - R23
      - Reviewed architecture change, journal tag protection. Two flipped bits in the tag of an open
        entry passed the parity bit, so a load missed the entry and returned older memory data.
