@@ -198,7 +198,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 313 rollbacks in 24 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 25 cycles, worst of 5,554 rollbacks in the 16 shards of `make campaign` (seed 10, counted from the discard) | yes | `make recovery` after `make top-test` or `make campaign` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 313 rollbacks in 24 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 25 cycles, worst of 5,554 rollbacks in the 16 shards of `make campaign` (seed 10, counted from the discard). Both were measured before the lockstep abort waited for the stagger line, which adds 2 cycles in lockstep | yes | `make recovery` after `make top-test` or `make campaign` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end: 7,826 corrected, 5,554 rolled back, 6,620 escalated, 0 masked, 0 missed, and 6,623 more upsets dead and not counted. 6 shards fail their own outcome checks on 8 upsets (see the known issues) | yes for the count and the share, no for the outcome checks | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | about 22 min wall on 8 cores, shared at its start with the end of a `.ci/run` | | `make campaign` |
@@ -279,14 +279,15 @@ as KNOWN without failing.
 |---|---|---|
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Synthesis and timing of the latest changes | not run | `make synth` has not been run since the tag self-test, the close-window classing and the VP hold on an open tag error were added. The hold puts the 128 tag checks and their reduction in front of the VP decision of the same cycle, and the self-test adds a multiplexer and a check-bit XOR ahead of the tag flops. None of these paths has been timed |
-| Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the parity inputs no longer masked during a rollback with ERR_ADDR 0 for a parity error, and the merge ranking of the two checkpoint files (R26) |
+| Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the parity inputs no longer masked during a rollback with ERR_ADDR 0 for a parity error, the merge ranking of the two checkpoint files (R26), and the lockstep abort that lasts until the cores have been halted for three cycles (R22) |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
-| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates after 6 flagged errors, 5 cycles after the first, in lockstep and in split mode, where the Retry limit section allows at most RETRY_LIMIT + 1. Errors flagged while the context aborts are not counted toward the limit. Counting them was tried, and it made a single tag upset of an open entry, which is reported in every cycle until the discard, escalate with cause 11 in `make campaign`. A rule that counts a held input and not a repeated report of one upset is not yet designed. ERR_ADDR is 0 for the logged error, as specified, and no write issues after the flag |
+| `parity_stuck` | failing test | The test expects the escalation RETRY_LIMIT cycles after the first error flag. The Retry limit section now counts rollbacks and restore restarts but not the errors flagged while the context aborts, and gives the escalation flag of a held error as R + 2 to R + 5 cycles after the first flag. The block escalates 5 cycles after the first flag in split mode and 7 in lockstep with RETRY_LIMIT 3 (core models that halt one cycle after abort), and at the first flag with RETRY_LIMIT 0. The test fails only on its two timing checks. No core restarts, no write issues after the flag, and ERR_INFO, ERR_ADDR and the counters read as the test expects |
 | Campaign outcome checks | failing campaign check | `make campaign` counts every upset, misses none and stops on no assertion, but 6 of its 16 shards fail their own outcome checks on 8 upsets, all in lockstep. Five register upsets and one double flip of an open entry's tag escalated with cause 11 where the campaign's count of rollbacks since the VP was below the retry limit, and two register upsets escalated with cause 1 instead of rolling back. None has been analysed. The parity inputs are no longer masked during a rollback, so a parity pulse that arrives while the restore runs restarts it and counts toward the limit, which may account for the cause 11 cases |
+| Open tag error behind a waiting close | weakness found by reasoning | A tag error of an open entry is reported in every cycle until the journal applies the discard, and a discard that meets a waiting epoch close is applied only in the cycle after the close. If the close still waits for stores of the closing epoch when the abort ends (in split mode the restore begins 3 cycles after the flag), the later reports restart the restore and count toward RETRY_LIMIT, so one upset is counted more than once, against the Retry limit section. A fix would have the journal report its pending discard to the sequencer and the abort last until the discard has been applied. No run has shown the case |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
 | `a_one_open_match` of the forwarding checker | weakness found by reasoning | The specification allows two open entries of one word for the cycles between a store that lands beside a flipped open tag of its word and the rollback (`tag_open_land`). A load looked up in those cycles would meet this assertion, which forbids two open matches. No run has reached it |
-| ERR_ADDR of a commit mismatch | disagreement found by reasoning | The Error log section gives 0 where no address applies. A commit mismatch logs the PC of the record, which no test checks |
+| ERR_ADDR of a commit mismatch | not tested | The Error log section gives the PC of core 0's record of the compared pair, or of core 1's record when core 0 presents none, and the commit interface logs it. No test reads ERR_ADDR after a commit mismatch |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.52%) |
 | Tag fault model restates the reduction | weakness found by reasoning | `dv/fault/srr_fault_tag_checks.sv` restates the per-bank reduction of `srr_journal_tags.sv`, which has no module of its own. Nothing checks that the two stay equal, so a change to the reduction must be made in both files |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
