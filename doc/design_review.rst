@@ -782,9 +782,12 @@ it stands. The results of the directed runs of ``dv/tb/srr_directed_tests.sv`` a
    * - ``landing_rollback``
      - Known failure, see the README. The split variants pass.
    * - ``parity_stuck``
-     - Pass since the retry count includes errors flagged during the abort (R22). The escalation
-       flag comes 3 cycles after the first error flag with RETRY_LIMIT 3 in lockstep (cycles 398
-       and 401) and in split mode (6225 and 6228), and at the first flag with RETRY_LIMIT 0.
+     - Known failure, see the README. With the count rule of R22 the escalation flag comes 7
+       cycles after the first error flag with RETRY_LIMIT 3 in lockstep (cycles 398 and 405), 5
+       in split mode (6229 and 6234), and at the first flag with RETRY_LIMIT 0, as the Retry
+       limit section gives for cores that halt one cycle after abort. The test's two timing
+       checks still expect the flag RETRY_LIMIT cycles after the first. No core restarts and no
+       write issues after the flag.
    * - ``split_rollback_drain``
      - Pass. The check of a drained write now applies only when the reference model holds
        validated entries of the other ring at the flag, and counts AW handshakes in that ring's
