@@ -282,7 +282,7 @@ as KNOWN without failing.
 | Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the parity inputs no longer masked during a rollback with ERR_ADDR 0 for a parity error, the merge ranking of the two checkpoint files (R26), and the lockstep abort that lasts until the cores have been halted for three cycles (R22) |
 | `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
 | `parity_stuck` | failing test | The test expects the escalation RETRY_LIMIT cycles after the first error flag. The Retry limit section now counts rollbacks and restore restarts but not the errors flagged while the context aborts, and gives the escalation flag of a held error as R + 2 to R + 5 cycles after the first flag. The block escalates 5 cycles after the first flag in split mode and 7 in lockstep with RETRY_LIMIT 3 (core models that halt one cycle after abort), and at the first flag with RETRY_LIMIT 0. The test fails only on its two timing checks. No core restarts, no write issues after the flag, and ERR_INFO, ERR_ADDR and the counters read as the test expects |
-| Campaign outcome checks | failing campaign check | `make campaign` counts every upset, misses none and stops on no assertion, but 6 of its 16 shards fail their own outcome checks on 8 upsets, all in lockstep. Five register upsets and one double flip of an open entry's tag escalated with cause 11 where the campaign's count of rollbacks since the VP was below the retry limit, and two register upsets escalated with cause 1 instead of rolling back. None has been analysed. The parity inputs are no longer masked during a rollback, so a parity pulse that arrives while the restore runs restarts it and counts toward the limit, which may account for the cause 11 cases |
+| Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
 | Open tag error behind a waiting close | weakness found by reasoning | A tag error of an open entry is reported in every cycle until the journal applies the discard, and a discard that meets a waiting epoch close is applied only in the cycle after the close. If the close still waits for stores of the closing epoch when the abort ends (in split mode the restore begins 3 cycles after the flag), the later reports restart the restore and count toward RETRY_LIMIT, so one upset is counted more than once, against the Retry limit section. A fix would have the journal report its pending discard to the sequencer and the abort last until the discard has been applied. No run has shown the case |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
