@@ -298,6 +298,11 @@ presented in cycle t is on the aligned stream in cycle t+1, and core 0's record 
 cycle t is in cycle t+3, so the two line up. The aligned stream counts retired instructions for
 the interval trigger and feeds the checkpoint.
 
+In lockstep the two records that line up form a compared pair. They differ when one is valid and
+the other is not, or when both are valid and any field differs. A difference is a commit mismatch
+(cause 1), flagged in the cycle in which the pair is on the aligned stream, so no VP takes the
+pair in.
+
 Each accepted store is kept in a pending-store queue of its core until its aligned commit record
 arrives. The record must match the queue's oldest entry in address, data and strobes. A mismatch,
 or a store commit that finds the queue empty, is a pending-store error (cause STORE_CHECK). The
@@ -810,7 +815,7 @@ stores are still landing (see `Journal errors at a VP`_).
    * - SLVERR or DECERR on a drain write (10)
      - Not applicable
      - Logged, interrupt, entry freed
-   * - Rollbacks of one epoch above RETRY_LIMIT (11)
+   * - Rollbacks and restore restarts of one epoch above RETRY_LIMIT (11)
      - Escalation
      - Not applicable
    * - Any error after a trap or SYSTEM commit, before its VP (12)
@@ -918,14 +923,54 @@ together with one flipped SRAM bit also escalates.
 Retry limit
 ~~~~~~~~~~~
 
-Each context counts the rollbacks of its current epoch, from zero at its VP. An error that
-starts the restore again counts as a rollback too. An error flagged while the context aborts is
-not counted, because the abort already discards its epoch and a single upset can be reported in
-several cycles (a tag error of an open entry is reported until the discard). An error that would
-roll back or restart the restore when the count already equals RETRY_LIMIT escalates instead and
-is logged with cause 11.
-With RETRY_LIMIT at 0 every such error escalates. A persistent error therefore escalates after at
-most RETRY_LIMIT + 1 errors, each of which stops the drain for one cycle.
+Each context counts the rollbacks of its current epoch and the restarts of their restores. The
+count starts from zero at every VP and at START and RESUME. An error that starts a rollback adds
+one, and so does an error that starts the restore again (see `Recovery`_). An error flagged while
+the context aborts, from the cycle after the flag of its rollback until the restore begins, is
+not counted, because the abort already discards the epoch. A single upset that is reported in
+several cycles (a tag error of an open entry is reported until the discard) is therefore counted
+once. An error that would roll back or restart the restore when the count already equals
+RETRY_LIMIT escalates instead and is logged with cause 11. With RETRY_LIMIT at 0 every such error
+escalates.
+
+An error that persists, such as a parity input held high, is flagged in every cycle and escalates
+on the (RETRY_LIMIT + 1)-th counted error. Its first flag starts the rollback, and ``abort``
+rises in the next cycle. The context stays in the abort for at least two cycles and until every
+core of the context has raised ``core_halted_i``. In lockstep it also stays until the cores have
+been halted for three cycles of the abort, because core 0's last records and their parity
+inputs are then still in the stagger line. An error flagged with those records belongs to the
+discarded epoch, so it falls inside the abort. The restore begins in the cycle after the abort.
+From then on the error of every cycle restarts the restore and adds one to the count, and no
+core is restarted. For RETRY_LIMIT = R, the escalation flag (see `Escalation`_) therefore comes
+this many cycles after the first flag, with the core bounds of `Requirements on the core`_:
+
+.. list-table:: Escalation of an error flagged in every cycle, in cycles after the first flag
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - RETRY_LIMIT
+     - Split, at most
+     - Split, cores halt one cycle after ``abort`` rises
+     - Lockstep, at most
+     - Lockstep, cores halt one cycle after ``abort`` rises
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - R of 1 or more
+     - R + 3
+     - R + 2
+     - R + 5
+     - R + 4
+   * - 3
+     - 6
+     - 5
+     - 8
+     - 7
+
+Every flagged error stops the drain in its own cycle, so from the first flag of such an error no
+new AW is presented on the memory port.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1311,9 +1356,10 @@ write of any other value gets PSLVERR. Bits 31:11 read 0.
 holds at least WATERMARK entries (WATERMARK/2, rounded down, per ring in split mode) and its open
 epoch is not empty. Legal values are 1 to 128, other values get PSLVERR.
 
-**RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch RETRY_LIMIT times.
-The next error of that epoch escalates and is logged with cause 11 (retry limit). With 0 every
-error that would roll back escalates instead. A VP starts a new count.
+**RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch, or restart its
+restore, RETRY_LIMIT times in all. The next error of that epoch that would roll back or restart
+the restore escalates and is logged with cause 11 (retry limit). With 0 every such error
+escalates. A VP starts a new count (see `Retry limit`_).
 
 **OCCUPANCY (0x01C)**, bits 7:0, the number of occupied journal entries of both rings in the
 previous cycle.
@@ -1363,7 +1409,9 @@ Bits   Field          Description
 
 **ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
 journal and drain errors and for a replay mismatch (the word of the re-executed load), the store
-address for a pending-store mismatch, and 0 where no address applies.
+address for a pending-store mismatch, the PC of a commit record for a commit mismatch, and 0
+where no address applies. A commit mismatch logs the PC of core 0's record of the compared pair,
+or the PC of core 1's record when core 0 presents none in that pair.
 
 **ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
 depend on the log being valid.
@@ -1383,7 +1431,7 @@ Code  Name                   Source
 8     CHECKPOINT_ECC         Checkpoint ECC
 9     JOURNAL_STATE          Journal written and validated bits against the pointers
 10    DRAIN_RESPONSE         SLVERR or DECERR on a drain write
-11    RETRY_LIMIT            Rollbacks of one epoch above RETRY_LIMIT
+11    RETRY_LIMIT            Rollbacks and restarts of one epoch above RETRY_LIMIT
 12    SYSTEM_WINDOW          Error after a trap or SYSTEM commit, before its VP
 13    DEVICE_REPLAY          Re-executed device load does not match the replay entry
 ===== ====================== ==========================================================
