@@ -7,10 +7,12 @@ FLOW  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
          WORK_HOME=$(BUILD) NUM_CORES=$(NPROC)
 export TMPDIR := /tmp
 
-# Layout runs at the reduced journal depth from the same config and SDC
+# Layout runs unit by unit at the reduced journal depth from the same config and SDC
 LAYOUT_DEPTH ?= 32
+PNR_UNITS    ?= srr_journal srr_checkpoint srr_drain srr_forward srr_core_port srr_commit_if \
+                srr_apb_regs srr_sequencer srr_lockstep_axi srr_mem_port
 
-.PHONY: synth pnr
+.PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
 
 synth:
 	@echo "synth: full-size design, JournalDepth=128"
@@ -18,6 +20,9 @@ synth:
 	$(FLOW) SRR_JOURNAL_DEPTH=128 run RUN_SCRIPT=$(ROOT)/syn/timing.tcl > $(BUILD)/timing_slow.txt 2>&1
 	$(ROOT)/syn/synth_report.sh $(BUILD)
 
-pnr:
-	@echo "pnr: JournalDepth=$(LAYOUT_DEPTH)"
-	$(FLOW) SRR_JOURNAL_DEPTH=$(LAYOUT_DEPTH) FLOW_VARIANT=depth$(LAYOUT_DEPTH) finish
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(ROOT)/syn/pnr_report.sh $(BUILD) depth$(LAYOUT_DEPTH) $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@echo "pnr: $*, JournalDepth=$(LAYOUT_DEPTH)"
+	$(FLOW) SRR_UNIT=$* SRR_JOURNAL_DEPTH=$(LAYOUT_DEPTH) FLOW_VARIANT=depth$(LAYOUT_DEPTH) finish

@@ -1,7 +1,10 @@
 # Sioule-RRU on IHP SG13G2 with the OpenROAD flow
 
-export DESIGN_NAME     = srr_top
-export DESIGN_NICKNAME = srr_top
+# Layout unit: srr_top for the whole design, or one module of srr_top
+SRR_UNIT ?= srr_top
+
+export DESIGN_NAME     = $(SRR_UNIT)
+export DESIGN_NICKNAME = $(SRR_UNIT)
 export PLATFORM        = ihp-sg13g2
 
 SRR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -15,7 +18,9 @@ export SDC_FILE        = $(SRR_ROOT)/syn/constraint.sdc
 
 # Journal depth: 128 for synthesis and timing, reduced for layout
 SRR_JOURNAL_DEPTH ?= 128
+ifneq ($(filter $(SRR_UNIT),srr_top srr_journal srr_forward srr_drain),)
 export VERILOG_TOP_PARAMS = JournalDepth $(SRR_JOURNAL_DEPTH)
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -30,8 +35,22 @@ export ADDITIONAL_FAST_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export ADDITIONAL_GDS        = $(SRAM_DIR)/gds/$(SRAM).gds
 export LOAD_ADDITIONAL_FILES = 0
 
-export CORE_UTILIZATION  = 45
 export PLACE_DENSITY     = 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
+export FILL_CELLS        = sg13g2_fill_1 sg13g2_fill_2
+
+# Power grid with the macro supplies, and the summary read by pnr_report.sh
+export PDN_TCL               = $(SRR_ROOT)/syn/pdn.tcl
+export POST_FINAL_REPORT_TCL = $(SRR_ROOT)/syn/final_summary.tcl
+
+# Floorplan with the core 20 um inside the die for the power ring. The journal core is set
+# wide enough for a 784 um RAM macro and its halo.
+ifeq ($(SRR_UNIT),srr_journal)
+export DIE_AREA  = 0 0 1300 1000
+export CORE_AREA = 20 20 1280 980
+else
+export CORE_UTILIZATION = 45
+export CORE_MARGIN      = 20
+endif
