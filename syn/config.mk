@@ -41,8 +41,11 @@ export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
 export FILL_CELLS        = sg13g2_fill_1 sg13g2_fill_2
 
-# Power grid with the macro supplies, and the summary read by pnr_report.sh
+# Power grid with the macro supplies, the hold buffer limit, and the summary read by
+# pnr_report.sh
 export PDN_TCL               = $(SRR_ROOT)/syn/pdn.tcl
+export PRE_CTS_TCL           = $(SRR_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SRR_ROOT)/syn/hold_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(SRR_ROOT)/syn/final_summary.tcl
 
 # Floorplan with the core 20 um inside the die for the power ring. The journal core is set
