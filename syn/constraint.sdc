@@ -38,6 +38,26 @@ if {!$top_level} {
   set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outputs]
 }
 
+# Self-test ports of a unit. The self-test words leave flops of srr_apb_selftest through at most
+# a bit-flip decoder, and each verdict goes straight into a result flop there, so a self-test
+# path runs through a unit from flop to flop. It gets 20% of the period before the unit and 10%
+# after it, on both sides of the boundary.
+if {!$top_level} {
+  set selftest_words [get_ports -quiet {apb_*_selftest*}]
+  set selftest_verdicts [get_ports -quiet {*_apb_selftest* *_apb_st_mismatch_o}]
+  set register_words [get_ports -quiet {apb_selftest_o*}]
+  set register_verdicts [get_ports -quiet {journal_apb_st_i* checkpoint_apb_st_i* \
+    commit_apb_mismatch_i lockstep_apb_mismatch_i}]
+  foreach {ports direction budget} [list \
+      $selftest_words input 0.20 $selftest_verdicts output 0.10 \
+      $register_words output 0.80 $register_verdicts input 0.90] {
+    if {[llength $ports] > 0} {
+      set_${direction}_delay -max [expr {$clock_period * $budget}] -clock clk \
+        -reference_pin $reference $ports
+    }
+  }
+}
+
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
