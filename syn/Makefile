@@ -7,6 +7,9 @@ FLOW  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
          WORK_HOME=$(BUILD) NUM_CORES=$(NPROC)
 export TMPDIR := /tmp
 
+# Synthesis at full size unless SYNTH_DEPTH is given
+SYNTH_DEPTH ?= 128
+
 # Layout runs unit by unit at the reduced journal depth from the same config and SDC
 LAYOUT_DEPTH ?= 32
 PNR_UNITS    ?= srr_journal srr_checkpoint srr_drain srr_forward srr_core_port srr_commit_if \
@@ -15,9 +18,9 @@ PNR_UNITS    ?= srr_journal srr_checkpoint srr_drain srr_forward srr_core_port s
 .PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
 
 synth:
-	@echo "synth: full-size design, JournalDepth=128"
-	$(FLOW) SRR_JOURNAL_DEPTH=128 synth
-	$(FLOW) SRR_JOURNAL_DEPTH=128 run RUN_SCRIPT=$(ROOT)/syn/timing.tcl > $(BUILD)/timing_slow.txt 2>&1
+	@echo "synth: whole design, JournalDepth=$(SYNTH_DEPTH)"
+	$(FLOW) SRR_JOURNAL_DEPTH=$(SYNTH_DEPTH) synth
+	$(FLOW) SRR_JOURNAL_DEPTH=$(SYNTH_DEPTH) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl > $(BUILD)/timing_slow.txt 2>&1
 	$(ROOT)/syn/synth_report.sh $(BUILD)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
