@@ -905,8 +905,8 @@ Budgets
    * - Cells
      - About 55,000
      - 130,899 after ``make synth``, with 272 clock gates and the two macros, far above the
-       budget. The README breaks the figures down by unit. The layout runs at a journal depth of
-       32, as planned for a design of this size.
+       budget. The README breaks the figures down by unit. The layout runs unit by unit at a
+       journal depth of 32, because the design at that depth is still past 90,000 cells.
 
 Where the rules sit
 -------------------

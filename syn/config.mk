@@ -49,10 +49,13 @@ export PRE_GLOBAL_ROUTE_TCL  = $(SRR_ROOT)/syn/hold_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(SRR_ROOT)/syn/final_summary.tcl
 
 # Floorplan with the core 20 um inside the die for the power ring. The journal core is set
-# wide enough for a 784 um RAM macro and its halo.
+# wide enough for a 784 um RAM macro and its halo. The macros go to the top and bottom edges,
+# so the journal's pins are kept to the left and right edges, where the tag outputs do not
+# have to pass between a macro and the die edge.
 ifeq ($(SRR_UNIT),srr_journal)
-export DIE_AREA  = 0 0 1300 1000
-export CORE_AREA = 20 20 1280 980
+export DIE_AREA        = 0 0 1300 1400
+export CORE_AREA       = 20 20 1280 1380
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else
 export CORE_UTILIZATION = 45
 export CORE_MARGIN      = 20

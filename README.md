@@ -78,7 +78,8 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator, the AXI request compare, a journal tag checker and the tag error reduction, and kyupy stuck-at simulation of the self-test pattern list and the tag self-test steps (outside CI) |
-| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
+| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI). `SYNTH_DEPTH=32` synthesizes at the layout depth |
+| `make pnr` | OpenROAD-flow layout of each unit at `JournalDepth=32`, then `syn/pnr_report.sh`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report (outside CI) |
 
 `.ci/run` passed on a clean clone with an empty `HOME`: lint and elaboration clean, the ten
 unit testbenches passing, 54 of the 56 top-level runs passing and the other two listed as known
@@ -266,8 +267,7 @@ The units that stay far above the plan do so for these reasons:
 - Core ports, commit interface and APB registers: these were not reworked here, and their
   queues, stagger lines and 23 saturating counters are mostly flops with enable muxes.
 
-The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
-(`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
+@@LAYOUT@@
 
 ## Known issues
 
