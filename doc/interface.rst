@@ -695,8 +695,10 @@ You change the mode, the interval and the device regions through the drain hands
    checkpoint and restarts it. Entering lockstep restores both cores from file 0 and copies file 0
    into file 1. Entering split restarts each core from its own file.
 
-An error during the handshake is recovered first, then the handshake goes on. While drained, both
-contexts are halted and their ports answer as in `Requests while a context does not run`_.
+An error flagged while a context halts for the handshake, before its drain VP, rolls back as
+usual, and the handshake goes on after the restart. From its drain VP on, the context waits for
+its drain and no longer runs (see `Requests while a context does not run`_). While drained, both
+contexts are halted and their ports answer as described there.
 
 Restore port
 ------------
@@ -969,8 +971,8 @@ this many cycles after the first flag, with the core bounds of `Requirements on 
      - 8
      - 7
 
-Every flagged error stops the drain in its own cycle, so from the first flag of such an error no
-new AW is presented on the memory port.
+Every flagged error of a context that runs, aborts or restores stops the drain in its own cycle,
+so from the first flag of such an error no new AW is presented on the memory port.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1055,9 +1057,20 @@ uncorrectable.
 Requests while a context does not run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A context does not run while it is HALTED after reset, DRAINED, or ESCALATED. Its cores are
-halted and should issue nothing. If a request arrives on a port of such a context all the same,
-the port accepts it and answers it with no side effect, as during a rollback.
+A context does not run while it is HALTED after reset, while it waits for its drain after the
+drain VP of a DRAIN handshake, while it is DRAINED, and while it is ESCALATED. The context state
+field reads DRAINING both while the context halts for the handshake, when it still runs, and
+while it waits for its drain. The cores of a context that does not run are halted and should
+issue nothing. If a request arrives on a port of such a context all the same, the port accepts it
+and answers it with no side effect, as during a rollback.
+
+An error of such a context that would roll back in a running context (a parity input, a commit or
+AXI request mismatch, for example) is logged and counted in ERR_COUNT and has no other effect. It
+starts no rollback, is not counted toward RETRY_LIMIT and does not stop the drain, because the
+context has no open epoch and each of its cores is restored from its checkpoint before it runs
+again. A parity input held high while a context waits for its drain therefore leaves the drain
+running, and STATUS.DRAINED rises as usual. An error in validated data is handled as in `Errors`_
+in every state.
 
 Checker self-test
 -----------------

@@ -112,6 +112,7 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 hold_writes_next;
   logic             [  NumContexts-1:0]                 device_go_next;
   logic             [  NumContexts-1:0]                 drained;
+  logic             [  NumContexts-1:0]                 stopped;
 
   // Registered core-side controls
   logic             [     NumCores-1:0]                 checkpoint_discard_q;
@@ -279,7 +280,8 @@ module srr_sequencer
         .hold_writes_next_o       (hold_writes_next[ctx]),
         .device_go_next_o         (device_go_next[ctx]),
         .state_o                  (seq_apb_ctx_state_o[ctx]),
-        .drained_o                (drained[ctx])
+        .drained_o                (drained[ctx]),
+        .stopped_o                (stopped[ctx])
     );
   end
 
@@ -381,8 +383,10 @@ module srr_sequencer
   // Stop the drain in the cycle of every error flag, before the escalation is decided, so that
   // no AW reaches memory after the flag. A rollback costs the drain one cycle. A trap or SYSTEM
   // record retired during an abort escalates with no report of its own, so its request stops the
-  // drain as well.
-  assign seq_drain_stop_o = escalated_q || |error_any || |escalate_request;
+  // drain as well. The errors of a stopped context only log, so they leave the drain running,
+  // which a parity input held high during a DRAIN handshake would otherwise block for good.
+  assign seq_drain_stop_o = escalated_q || |(error_any & ~stopped) || |error_escalate
+                            || |escalate_request;
   assign seq_reset_request_o = escalated_q;
   assign seq_apb_escalated_o = escalated_q;
   assign seq_apb_drained_o = drained_q;

@@ -47,7 +47,8 @@ module srr_sequencer_context
     output logic                                 hold_writes_next_o,
     output logic                                 device_go_next_o,
     output srr_ctx_state_e                       state_o,
-    output logic                                 drained_o
+    output logic                                 drained_o,
+    output logic                                 stopped_o
 );
 
   localparam logic [6:0] OpcodeSystem = 7'b1110011;
@@ -173,6 +174,10 @@ module srr_sequencer_context
   // Count the trap and SYSTEM reports taken before squash and stagger, because records retired
   // after the error and records still in the stagger line belong to the open epoch as well
   assign system_window = system_epoch_q || system_aligned_i || system_pending_i;
+
+  // A context that waits for its drain, is drained or was never started has no open epoch, and its
+  // cores are restored before they run again, so its errors only log
+  assign stopped_o = state_q == S_HALTED || state_q == S_DRAIN_WAIT || state_q == S_DRAINED;
 
   // Classify a rollback error by state, retry count and the trap window
   assign rollback_error = rollback_error_i && (live || state_q == S_RESTORING);

@@ -28,10 +28,10 @@ task automatic wait_drain_vp(input string what, input int ctx, output bit reache
   reached = seen && vp_cycles[ctx].size() > count;
 endtask
 
-// Parity input of a halted core while its context waits for the drain of a DRAIN handshake. Held
-// high, it is a persistent error, which the Retry limit section says escalates after at most
-// RETRY_LIMIT + 1 errors. A single pulse is an error in open state during the handshake, which the
-// Drain handshake section says is recovered before the handshake goes on.
+// Parity input of a halted core while its context waits for the drain of a DRAIN handshake. The
+// context does not run then, so each error is logged and counted in ERR_COUNT and nothing else
+// happens: no rollback, no escalation, and the drain goes on until STATUS.DRAINED rises, whether
+// the input is held high or pulsed once.
 task automatic test_parity_drain_wait();
   srr_mode_e modes[3] = '{MODE_LOCKSTEP, MODE_SPLIT, MODE_LOCKSTEP};
   int cores[3] = '{1, 0, 1};
@@ -135,27 +135,25 @@ task automatic test_parity_drain_wait();
                                   ctx
                               )] - abort_before
                               ));
-      srr_tb_top.u_tests.check(escalated || (status & StatusDrained) != 0, $sformatf(
-                               "%s: %0d cycles after the first flag the block has neither escalated nor drained",
+      srr_tb_top.u_tests.check(!escalated && (status & StatusDrained) != 0, $sformatf(
+                               "%s: %0d cycles after the first flag, escalated %0d and STATUS %08x, expected drained",
                                what,
-                               hold_cycles
+                               hold_cycles,
+                               escalated,
+                               status
                                ));
-      if (escalated) begin
-        srr_tb_top.wait_cycles(2);
-        srr_tb_top.u_tests.check(reset_request_flag() <= first_flag + 64'(limit), $sformatf(
-                                 "%s: escalation flag %0d cycles after the first error flag, the limit allows %0d",
-                                 what,
-                                 reset_request_flag() - first_flag,
-                                 limit
-                                 ));
-      end
+      srr_tb_top.u_tests.check(abort_rises[last_core(ctx)] == abort_before, {
+                               what, ": abort raised for an error of a context that does not run"});
+      srr_tb_top.u_tests.check(count != 0, {what, ": the held error was not counted in ERR_COUNT"});
+      flag_queue[ctx].delete();
       srr_tb_top.reset();
       end_case(what, 0);
     end else begin
-      // One error: rolled back and restarted, then the handshake completes
+      // One error: logged only, then the handshake completes
       srr_tb_top.u_tests.raise_parity_now(core);
       srr_tb_top.wait_cycles(200);
       rollbacks(rollbacks_after);
+      srr_tb_top.u_tests.read_register(RegErrCount, count);
       srr_tb_top.u_tests.note($sformatf(
                               "%s: flag in cycle %0d, %0d rollbacks and %0d aborts after it",
                               what,
@@ -165,16 +163,19 @@ task automatic test_parity_drain_wait();
                                   ctx
                               )] - abort_before
                               ));
-      srr_tb_top.u_tests.check(rollbacks_after == rollbacks_before + 1, $sformatf(
-                               "%s: %0d rollbacks after a parity error during the handshake, expected 1",
+      srr_tb_top.u_tests.check(rollbacks_after == rollbacks_before && abort_rises[last_core(ctx
+                               )] == abort_before, $sformatf(
+                               "%s: %0d rollbacks after a parity error while the context drains, expected none",
                                what,
                                rollbacks_after - rollbacks_before
                                ));
+      srr_tb_top.u_tests.check(count != 0, {what, ": the error was not counted in ERR_COUNT"});
+      flag_queue[ctx].delete();
       srr_tb_top.u_tests.wait_status(StatusDrained, StatusDrained, {what, ": drain"});
       srr_tb_top.reg_write(RegCommand, CommandResume);
       srr_tb_top.u_tests.wait_status(StatusDrained, 32'h0, {what, ": resume"});
       srr_tb_top.u_tests.finish_program();
-      end_case(what, 1);
+      end_case(what, 0);
     end
   end
 endtask
