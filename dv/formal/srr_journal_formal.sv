@@ -271,7 +271,8 @@ module srr_journal_formal
   // Reach the meetings the proof is about
   `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni, open_beside_validated)
 
-  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni, u_journal.match_store_go && u_journal.u_insert.use_open)
+  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni,
+             u_journal.match_store_go && u_journal.u_insert.use_open)
   `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
              u_journal.match_store_go && u_journal.u_insert.use_base)
   `SRR_REACH(journal_discard_behind_close, clk_i, rst_ni, u_journal.discard_pending_q != '0)
