@@ -2,6 +2,7 @@
 rtl/srr_pkg.sv
 rtl/srr_hsiao_pkg.sv
 rtl/srr_apb_counter.sv
+rtl/srr_apb_counters.sv
 rtl/srr_apb_regs.sv
 rtl/srr_apb_selftest.sv
 rtl/srr_checkpoint.sv
@@ -25,8 +26,11 @@ rtl/srr_hsiao_enc.sv
 rtl/srr_journal.sv
 rtl/srr_journal_bank.sv
 rtl/srr_journal_inflight.sv
+rtl/srr_journal_insert.sv
 rtl/srr_journal_repair.sv
 rtl/srr_journal_ring.sv
+rtl/srr_journal_status.sv
+rtl/srr_journal_tag_reduce.sv
 rtl/srr_journal_tags.sv
 rtl/srr_lockstep_axi.sv
 rtl/srr_mem_port.sv

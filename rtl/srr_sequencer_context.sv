@@ -6,6 +6,7 @@ module srr_sequencer_context
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 active_i,
+    input  logic                                 lockstep_i,
     input  logic             [IntervalWidth-1:0] cfg_interval_i,
     input  logic             [   RetryWidth-1:0] cfg_retry_limit_i,
     input  srr_command_t                         command_i,
@@ -46,7 +47,8 @@ module srr_sequencer_context
     output logic                                 hold_writes_next_o,
     output logic                                 device_go_next_o,
     output srr_ctx_state_e                       state_o,
-    output logic                                 drained_o
+    output logic                                 drained_o,
+    output logic                                 stopped_o
 );
 
   localparam logic [6:0] OpcodeSystem = 7'b1110011;
@@ -56,6 +58,12 @@ module srr_sequencer_context
   // Cycles with every core halted before the commit line counts as empty
   localparam int unsigned QuietCycles = StaggerCycles + 2;
   localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
+
+  // Halted cycles before an abort ends in lockstep. Core 0's last records and their parity are
+  // still in the stagger line when the cores halt. An error flagged with them belongs to the
+  // discarded epoch, so it must fall inside the abort and not restart the restore.
+  localparam int unsigned AbortHaltCycles = StaggerCycles;
+  localparam int unsigned HaltWidth = $clog2(AbortHaltCycles + 1);
 
   localparam int unsigned AgeWidth = $clog2(RestoreBeats + 1);
 
@@ -84,6 +92,7 @@ module srr_sequencer_context
   logic           [CountWidth-1:0] count_next;
   logic           [DeferWidth-1:0] defer_count_q;
   logic           [QuietWidth-1:0] quiet_count_q;
+  logic           [ HaltWidth-1:0] abort_halted_q;
   logic           [RetryWidth-1:0] retry_count_q;
   logic           [  AgeWidth-1:0] restore_age_q;
   logic           [  AgeWidth-1:0] restore_age_d;
@@ -107,6 +116,7 @@ module srr_sequencer_context
   logic                            interval_hit;
   logic                            device_trigger;
   logic                            quiet;
+  logic                            abort_quiet;
   logic                            drain_trigger;
   logic                            system_trigger;
   logic                            trigger;
@@ -164,6 +174,10 @@ module srr_sequencer_context
   // Count the trap and SYSTEM reports taken before squash and stagger, because records retired
   // after the error and records still in the stagger line belong to the open epoch as well
   assign system_window = system_epoch_q || system_aligned_i || system_pending_i;
+
+  // A context that waits for its drain, is drained or was never started has no open epoch, and its
+  // cores are restored before they run again, so its errors only log
+  assign stopped_o = state_q == S_HALTED || state_q == S_DRAIN_WAIT || state_q == S_DRAINED;
 
   // Classify a rollback error by state, retry count and the trap window
   assign rollback_error = rollback_error_i && (live || state_q == S_RESTORING);
@@ -229,7 +243,7 @@ module srr_sequencer_context
         end
       end
       S_ABORTING: begin
-        if (abort_wait_q && cores_halted_i) begin
+        if (abort_wait_q && cores_halted_i && abort_quiet) begin
           state_d = S_RESTORING;
           restore_d = 1'b1;
           checkpoint_discard_d = 1'b1;
@@ -350,6 +364,21 @@ module srr_sequencer_context
       quiet_count_q <= '0;
     end
   end
+
+  // Halted cycles of the abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_halted_q <= '0;
+    end else if (state_q == S_ABORTING && cores_halted_i) begin
+      if (abort_halted_q != HaltWidth'(AbortHaltCycles)) begin
+        abort_halted_q <= abort_halted_q + 1'b1;
+      end
+    end else begin
+      abort_halted_q <= '0;
+    end
+  end
+
+  assign abort_quiet = !lockstep_i || abort_halted_q == HaltWidth'(AbortHaltCycles);
 
   // Note the first restart of the current restore
   always_ff @(posedge clk_i or negedge rst_ni) begin

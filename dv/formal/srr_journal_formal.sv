@@ -5,7 +5,9 @@
 module srr_journal_formal
   import srr_pkg::*;
 #(
-    parameter int unsigned JournalDepth = 8
+    parameter int unsigned JournalDepth = 4,
+    parameter bit          SplitMode    = 1'b0,
+    parameter bit          OneStorePort = 1'b0
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -30,6 +32,7 @@ module srr_journal_formal
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
+  localparam srr_mode_e Mode = SplitMode ? MODE_SPLIT : MODE_LOCKSTEP;
   localparam int unsigned OwedWidth = $clog2(PortQueueDepth + 1);
   localparam int unsigned NumWords = 2;
   localparam int unsigned CountWidth = 4;
@@ -164,21 +167,18 @@ module srr_journal_formal
   // Keep to what the ports and the sequencer promise the journal
 `ifdef FORMAL
   logic mode_first_q = 1'b1;
-  srr_mode_e mode_held_q;
-
   logic [1:0] device_word_held_q;
 
   always_ff @(posedge clk_i) begin
     mode_first_q <= 1'b0;
-    mode_held_q <= mode_i;
     device_word_held_q <= device_word_i;
   end
 
   // The mode and the device regions change only in the configuration window, with the journal
-  // empty, so they are held for the whole trace
+  // empty, so each task proves one mode and holds the regions for the whole trace
   always_comb begin
+    assume (mode_i == Mode);
     if (!mode_first_q) begin
-      assume (mode_i == mode_held_q);
       assume (device_word_i == device_word_held_q);
     end
     for (int core = 0; core < int'(NumCores); core++) begin
@@ -192,6 +192,9 @@ module srr_journal_formal
       assume (!(req_valid_i[core] && req_write_i[core] && device_word_i[req_word_i[core]]) ||
               (owed_q[core] == OwedWidth'(1) && !reserve_i[core]));
       assume (!reserve_i[core] || !device_held_q[core]);
+      // The wrap task keeps core 1 silent and sends stores only, to reach a wrapped ring sooner
+      assume (!OneStorePort || core == 0 || (!req_valid_i[core] && !reserve_i[core]));
+      assume (!OneStorePort || !req_valid_i[core] || req_write_i[core]);
       // In lockstep core 1's requests are compared, not served
       assume (mode_i == MODE_SPLIT || core == 0 || (!req_valid_i[core] && !reserve_i[core]));
     end
@@ -217,11 +220,14 @@ module srr_journal_formal
   // Count the open entries and the allocating stores of every word per ring
   logic [NumContexts-1:0][NumWords-1:0][CountWidth-1:0] owners;
   logic [NumContexts-1:0][NumWords-1:0][CountWidth-1:0] open_entries;
+  logic [NumContexts-1:0][NumWords-1:0]                 validated_words;
   logic                                                 owners_ok;
+  logic                                                 open_beside_validated;
 
   always_comb begin
     owners = '0;
     open_entries = '0;
+    validated_words = '0;
     for (int slot = 0; slot < int'(JournalDepth); slot++) begin
       logic ring;
       ring = (mode_i == MODE_SPLIT) ? 1'(slot % NumBanks) : 1'b0;
@@ -229,24 +235,31 @@ module srr_journal_formal
         open_entries[ring][tags[slot].word_addr[0]] += 1'b1;
         owners[ring][tags[slot].word_addr[0]] += 1'b1;
       end
+      if (tags[slot].written && tags[slot].validated) begin
+        validated_words[ring][tags[slot].word_addr[0]] = 1'b1;
+      end
     end
-    if (u_journal.select_q.valid && u_journal.select_q.allocate) begin
-      owners[u_journal.select_q.ring][u_journal.select_q.info.word_addr[0]] += 1'b1;
+    if (u_journal.u_insert.select_q.valid && u_journal.u_insert.select_q.allocate) begin
+      owners[u_journal.u_insert.select_q.ring][u_journal.u_insert.select_q.info.word_addr[0]] += 1'b1;
     end
-    if (u_journal.read_q.valid && u_journal.read_q.allocate) begin
-      owners[u_journal.read_q.ring][u_journal.read_q.info.word_addr[0]] += 1'b1;
+    if (u_journal.u_insert.read_q.valid && u_journal.u_insert.read_q.allocate) begin
+      owners[u_journal.u_insert.read_q.ring][u_journal.u_insert.read_q.info.word_addr[0]] += 1'b1;
     end
-    if (u_journal.merge_q.valid && u_journal.merge_q.allocate) begin
-      owners[u_journal.merge_q.ring][u_journal.merge_q.info.word_addr[0]] += 1'b1;
+    if (u_journal.u_insert.merge_q.valid && u_journal.u_insert.merge_q.allocate) begin
+      owners[u_journal.u_insert.merge_q.ring][u_journal.u_insert.merge_q.info.word_addr[0]] += 1'b1;
     end
     if (u_journal.write_q.valid && u_journal.write_q.allocate) begin
       owners[u_journal.write_q.ring][u_journal.write_q.info.word_addr[0]] += 1'b1;
     end
     owners_ok = 1'b1;
+    open_beside_validated = 1'b0;
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
       for (int word = 0; word < int'(NumWords); word++) begin
         if (owners[ring][word] > CountWidth'(1)) begin
           owners_ok = 1'b0;
+        end
+        if (open_entries[ring][word] == CountWidth'(1) && validated_words[ring][word]) begin
+          open_beside_validated = 1'b1;
         end
       end
     end
@@ -256,11 +269,20 @@ module srr_journal_formal
 
   `SRR_PROVE(journal_one_owner_per_word, clk_i, rst_ni, owners_ok)
   // Reach the meetings the proof is about
-  `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni,
-             open_entries[0][0] == 1 && tags[0].validated && tags[0].word_addr[0] == 1'b0)
-  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni, u_journal.match_store_go && u_journal.use_open)
+  `SRR_REACH(journal_open_beside_validated, clk_i, rst_ni, open_beside_validated)
+
+  `SRR_REACH(journal_coalesce_open, clk_i, rst_ni,
+             u_journal.match_store_go && u_journal.u_insert.use_open)
   `SRR_REACH(journal_coalesce_inflight, clk_i, rst_ni,
-             u_journal.match_store_go && u_journal.use_base)
+             u_journal.match_store_go && u_journal.u_insert.use_base)
   `SRR_REACH(journal_discard_behind_close, clk_i, rst_ni, u_journal.discard_pending_q != '0)
+
+  // Find an open entry in a slot reused after its ring wrapped
+  if (OneStorePort) begin : g_wrap
+    `SRR_REACH(journal_open_after_wrap, clk_i, rst_ni,
+               rings[0].count != rings[0].validated_count &&
+               OccupancyWidth'(rings[0].head) + rings[0].count >
+               OccupancyWidth'(SplitMode ? JournalDepth / NumBanks : JournalDepth))
+  end
 
 endmodule

@@ -195,6 +195,17 @@ function automatic void landing_step(input int ctx);
   end
 endfunction
 
+// Write COMMAND.FORCE_VP right behind every store accepted on core 0's port, until stopped
+task automatic force_behind_stores();
+  while (!landing_force_stop) begin
+    @(negedge srr_tb_top.clk);
+    if (!landing_force_stop && srr_tb_top.dut_core_axi_req[0].aw_valid &&
+        srr_tb_top.dut_core_axi_rsp[0].aw_ready && !srr_tb_top.reset_request) begin
+      srr_tb_top.reg_write(RegCommand, CommandForceVp);
+    end
+  end
+endtask
+
 // Every word of a program buffer written exactly once at memory
 task automatic check_written_once(input string what, input string hex, input string buffer,
                                   input int unsigned words);
@@ -332,6 +343,32 @@ task automatic check_logged(input string what, input logic [31:0] cause, input b
                            "%s: ERR_ADDR %08x, expected %08x", what, logged_address, address));
 endtask
 
+// Rollback of a tag error in open data: no escalation, cause 7 logged in open data with the
+// flipped word address, and one more tag rollback counted
+task automatic check_open_tag_rollback(input string what, input logic [31:0] flipped_address,
+                                       input logic [31:0] tag_rollbacks_before);
+  logic [31:0] info;
+  logic [31:0] logged_address;
+  logic [31:0] tag_rollbacks_after;
+  srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+  srr_tb_top.u_tests.read_register(RegErrInfo, info);
+  srr_tb_top.u_tests.read_register(RegErrAddr, logged_address);
+  srr_tb_top.u_tests.check(
+      (info & ErrInfoValid) != 0 && info[3:0] == TagParityCause[3:0] &&
+        (info & ErrInfoValidated) == 0,
+      $sformatf("%s: ERR_INFO %08x, expected cause %0d in open data", what, info, TagParityCause));
+  srr_tb_top.u_tests.check(logged_address == flipped_address, $sformatf(
+                           "%s: ERR_ADDR %08x, expected %08x", what, logged_address, flipped_address
+                           ));
+  srr_tb_top.u_tests.read_register(RollbackTag, tag_rollbacks_after);
+  srr_tb_top.u_tests.check(tag_rollbacks_after == tag_rollbacks_before + 1, $sformatf(
+                           "%s: CNT_RB_TAG %0d before the upset, %0d after",
+                           what,
+                           tag_rollbacks_before,
+                           tag_rollbacks_after
+                           ));
+endtask
+
 // AWs newly presented after a flag, and the first of them
 function automatic int unsigned writes_after(input longint unsigned flag, output string first);
   int unsigned count;
@@ -416,7 +453,7 @@ function automatic bit has_test(input string name);
   case (name)
     "landing_rollback", "parity_stuck", "device_behind_store", "drain_behind_store": return 1'b1;
     "vp_error", "restore_restart", "full_journal_error", "vp_register_write", "containment",
-          "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address",
+          "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address", "commit_mismatch",
           "device_order", "device_before_issue", "device_read_outstanding",
           "device_after_response", "device_after_commit", "device_forced_vp",
           "device_second_store", "drain_switch_error", "drain_device_pending",

@@ -10,13 +10,16 @@ module srr_directed_tests;
   import srr_tb_pkg::*;
 
   localparam int unsigned RecoveryBudget = 48;
+  localparam int unsigned HeldErrorEscalationSlack = 3;
   localparam int unsigned WaitLimit = 200000;
   localparam logic [6:0] LoadOpcode = 7'b0000011;
   localparam logic [31:0] RetryLimitCause = 32'(ERR_RETRY_LIMIT);
   localparam logic [31:0] SystemWindowCause = 32'(ERR_SYSTEM_WINDOW);
   localparam logic [31:0] AxiMismatchCause = 32'(ERR_AXI_MISMATCH);
   localparam logic [31:0] ParityCause = 32'(ERR_PARITY);
+  localparam logic [31:0] CommitMismatchCause = 32'(ERR_COMMIT_MISMATCH);
   localparam int unsigned DeviceSteps = 12;
+  localparam logic [11:0] RollbackCommit = 12'(RegCntRollback0 + 4 * 1);
   localparam logic [11:0] RollbackParity = 12'(RegCntRollback0 + 4 * 3);
   localparam logic [11:0] RollbackAxi = 12'(RegCntRollback0 + 4 * 2);
   localparam logic [11:0] RollbackTag = 12'(RegCntRollback0 + 4 * 7);
@@ -53,6 +56,9 @@ module srr_directed_tests;
   int unsigned abort_rises[NumCores];
   int unsigned beats_seen[NumCores];
   int unsigned restore_restarts[NumCores];
+  longint unsigned beat_zero_cycles[NumCores][$];
+  longint unsigned first_abort_cycle[NumCores];
+  longint unsigned first_halted_cycle[NumCores];
 
   // Last restore seen on each restore port
   logic [31:0] restore_words[NumCores][CheckpointWords];
@@ -141,9 +147,11 @@ module srr_directed_tests;
   int unsigned landing_vps;
   bit landing_seen[$];
   logic [31:0] landing_words[$];
+  bit landing_force_stop;
 
   initial begin
     abort_q = '0;
+    landing_force_stop = 1'b1;
     disarm_checks();
   end
 
@@ -182,7 +190,10 @@ module srr_directed_tests;
       abort_rises[core] = 0;
       beats_seen[core] = 0;
       restore_restarts[core] = 0;
-      finished_restores[core] = 0;
+      beat_zero_cycles[core].delete();
+      first_abort_cycle[core]  = 0;
+      first_halted_cycle[core] = 0;
+      finished_restores[core]  = 0;
     end
     recoveries = 0;
     worst_recovery = 0;
@@ -309,11 +320,21 @@ module srr_directed_tests;
         restore = srr_tb_top.dut_core_restore[core];
         if (restore.abort && !abort_q[core]) begin
           abort_rises[core]++;
+          if (first_abort_cycle[core] == 0) begin
+            first_abort_cycle[core] = now;
+          end
+        end
+        if (first_abort_cycle[core] != 0 && first_halted_cycle[core] == 0 &&
+            srr_tb_top.dut_core_halted[core]) begin
+          first_halted_cycle[core] = now;
         end
         abort_q[core] = restore.abort;
         if (restore.beat_valid) begin
           if (restore.beat_index_a == 0 && beats_seen[core] != 0) begin
             restore_restarts[core]++;
+          end
+          if (restore.beat_index_a == 0) begin
+            beat_zero_cycles[core].push_back(now);
           end
           beats_seen[core]++;
           restore_words[core][restore.beat_index_a] = restore.beat_value_a;
@@ -700,6 +721,10 @@ module srr_directed_tests;
       "lockstep_load_address":
       fork
         test_lockstep_load_address();
+      join
+      "commit_mismatch":
+      fork
+        test_commit_mismatch();
       join
       "device_order":
       fork

@@ -71,14 +71,15 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make elab` | Yosys reads the whole design at both sizes and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | The unit testbenches under `dv/unit` and every run of `dv/tb/tests.list` on the top-level bench |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test (see `dv/mutants/README.md`) |
-| `make formal` | The SymbiYosys proofs of `dv/formal/srr_proofs.sby` listed under "Proofs" below, and the SVA of the four queue and ring proofs in Verilator on random stimulus |
+| `make formal` | The SymbiYosys proofs of `dv/formal/srr_proofs.sby` and the cover tasks of the bounded ones, listed under "Proofs" below, and the SVA of the queue, ring and drain proofs in Verilator on random stimulus |
 | `make coverage` | Line and branch coverage of `rtl/*.sv` merged from the top-level runs, and the test plan's cover points (`dv/coverage/srr_cover_points.sv`); fails under 90% or on a cover point never hit. No line is excluded |
 | `make perf` | Commit-rate loss at interval 256 in both modes with the stall cycles by cause, then the load latency of each source class |
 | `make campaign` | The upset campaign: 20,000 single- and double-bit upsets in live journal, checkpoint and core state, each classed corrected, rolled back, escalated, masked or missed (outside CI; `campaign_ci` in the test list is a fixed-seed part of it) |
 | `make recovery` | Worst recovery time, error flag to restart of the last core, over the run logs of `make top-test` and `make campaign` |
 | `make model` | The two Murphi models in `model/` with rumur (outside CI) |
 | `make selftest-coverage` | Yosys synthesis of the Hsiao decoders, the commit comparator, the AXI request compare, a journal tag checker and the tag error reduction, and kyupy stuck-at simulation of the self-test pattern list and the tag self-test steps (outside CI) |
-| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI) |
+| `make synth` | OpenROAD-flow synthesis of the full-size design for IHP SG13G2, with cell and flop counts per unit and slow-corner setup timing; fails on negative slack (outside CI). `SYNTH_DEPTH=32` synthesizes at the layout depth |
+| `make pnr` | OpenROAD-flow layout of each unit at `JournalDepth=32`, then `syn/pnr_report.sh`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report (outside CI) |
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
@@ -119,25 +120,52 @@ of every program run.
 
 ## Proofs
 
-`make formal` runs one SymbiYosys task per proof, in parallel, and fails on a counterexample, an
-undecided result or an error (`make formal-<task>` runs one). An unbounded proof uses abc pdr. A
-bounded proof uses smtbmc and checks every cycle from reset up to its depth, so it says nothing
-about behaviour that first appears later. The properties of the four queue and ring proofs also
-run as concurrent assertions in `make formal-sim` on random stimulus, and those of the other three
-are concurrent assertions in the bound checkers listed below.
+`make formal` runs one SymbiYosys task per proof and one cover task per bounded proof, in
+parallel, and fails on a counterexample, an undecided result, an error or a cover that is not
+reached (`make formal-<task>` runs one). An unbounded proof uses abc pdr. A bounded proof checks
+every cycle from reset up to its depth, so it says nothing about behaviour that first appears
+later. Its cover task runs the same harness in SymbiYosys cover mode to the same depth and prints
+the cycle at which each cover is first reached. The properties of the queue, ring and drain
+proofs also run as concurrent assertions in `make formal-sim` on random stimulus, and those of
+the other proofs are concurrent assertions in the bound checkers listed below.
 
 | Task | Property | Design and size | Engine | Depth | CPU time | Result |
 |---|---|---|---|---|---|---|
-| `fifo` | Order, occupancy and no loss or duplication | `srr_core_port_fifo`, depth 4 | abc pdr | unbounded | 2 s | passes |
-| `skid` | Order, hold and progress | `srr_mem_port_skid` | abc pdr | unbounded | 1 s | passes |
-| `pending` | Order and the check of every store commit | `srr_commit_pending_queue`, depth 4 | abc pdr | unbounded | 31 s | passes |
-| `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 60 s | passes |
-| `journal` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 8 entries, two word addresses, both modes | smtbmc (boolector) | 12 cycles | 45 s | passes |
-| `drain` | A memory write carries only validated bytes, each store at most once and with its newest bytes, an entry allocated after another drains after it, and a validated store has reached memory when its ring reads empty | `srr_journal` and `srr_drain`, 4 entries, two word addresses, both modes, a memory that answers B at any time with OKAY, SLVERR or DECERR | smtbmc (yices) | 16 cycles | 2 min 27 s | passes |
-| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 35 s | passes |
+| `fifo` | Order, occupancy and no loss or duplication | `srr_core_port_fifo`, depth 4 | abc pdr | unbounded | 3 s | passes |
+| `skid` | Order, hold and progress | `srr_mem_port_skid` | abc pdr | unbounded | under 1 s | passes |
+| `pending` | Order and the check of every store commit | `srr_commit_pending_queue`, depth 4 | abc pdr | unbounded | 64 s | passes |
+| `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 125 s | passes |
+| `journal_lockstep`, `journal_split` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 4 entries, two word addresses, one mode per task | smtbmc (boolector) | 13 cycles | 32 s, 216 s | passes |
+| `journal_wrap` | The same, on a ring that wraps onto slots freed by the drain | As `journal_split`, with core 1 silent and stores only | smtbmc (boolector) | 16 cycles | 182 s | passes |
+| `drain_lockstep`, `drain_split` | Every beat that memory takes is the next validated entry of its ring, with its address, strobes and data, so each entry drains once and in ring order. A burst keeps to one ring and one page, WLAST ends it, and its beats follow its AW. A device entry is a single beat, alone in flight. The drain reads only validated entries of the bank's own slots and frees only entries whose B has arrived, whatever the response, so an entry leaves the ring only after it has been written | `srr_drain` with a model of the journal at its interface, 4 entries, one mode per task, a memory that answers B at any time with OKAY, SLVERR or DECERR | btormc | 13 cycles | 50 s, 65 s | passes |
+| `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 51 s | passes |
 
-The CPU times were measured with `make formal-<task>` on a 2-core machine that ran other jobs.
-`make -j1 formal`, all seven tasks and `formal-sim`, took 361 s of CPU time there.
+The CPU times come from one `make -j2 formal` on an 8-core machine that ran about twenty other
+jobs, and are up to twice those of an earlier run on a 2-core machine. That run, with the four
+cover tasks of the other bounded proofs (21 s, 25 s, 19 s and 18 s) and `formal-sim`, took 12 min
+21 s of CPU time and 15 min 36 s of wall time. `journal_wrap` was added after it and measured
+with `make formal-journal_wrap` and `make formal-journal_wrap_cover` (182 s and 26 s), so all of
+`make formal` comes to about 16 minutes of CPU time on that machine.
+
+Each bounded task has a cover task of the same name with `_cover` added. Cycle 0 is the reset
+cycle.
+
+| Cover task | Cover | First reached at cycle |
+|---|---|---|
+| `journal_lockstep_cover`, `journal_split_cover` | A store coalesces onto a store still in the in-flight table (`journal_coalesce_inflight`) | 6, 6 |
+| | A discard waits behind a closing epoch (`journal_discard_behind_close`) | 8, 8 |
+| | A store coalesces into an open entry (`journal_coalesce_open`) | 9, 9 |
+| | An open entry sits beside a validated entry of the same word and ring (`journal_open_beside_validated`) | 12, 12 |
+| `journal_wrap_cover` | The four covers above | 6, 8, 9, 12 |
+| | An open entry sits in a slot freed after its ring wrapped (`journal_open_after_wrap`) | 15 |
+| `drain_lockstep_cover`, `drain_split_cover` | Memory takes a beat (`drain_first_write`) | 9, 9 |
+| | Memory takes the beat of a device entry (`drain_device_write`) | 9, 9 |
+| | Memory takes a beat of the second ring (`drain_second_ring`, split only) | 9 |
+| | A second entry of a ring is written while the first still waits for its free (`drain_two_in_order`) | 10, 10 |
+| | A burst of two or more beats ends (`drain_burst`) | 10, 11 |
+| | The journal holds a free back (`drain_free_held`) | 11, 11 |
+| | Entries are freed after an SLVERR or DECERR answer (`drain_slave_error_freed`) | 11, 11 |
+| | A free empties ring 0 (`drain_ring_empty`) | 11, 11 |
 
 The inputs are free, apart from what the specification promises of them:
 
@@ -146,42 +174,59 @@ The inputs are free, apart from what the specification promises of them:
   squash lasts until the restart). In lockstep core 1 is silent. A word is a device word or not
   for the whole trace, and so is the mode, because both change only with the journal empty.
 - A VP needs every store of the context decided and no open decode, and never meets a discard.
-- The drain proof marks two stores by a data byte of 1 and 2, the second in the ring of the
-  first, with every other byte zero. Forwarding stays idle there, since the journal proof covers
-  loads.
+- The journal model of the drain proof validates any number of entries of a ring at a time, up
+  to the ring's size, with free address, strobes and device bit. It holds a validated entry
+  unchanged until the drain frees it, answers a granted read two cycles later as a bank does,
+  and grants reads and holds frees at any time. The low four data bits of an entry name its
+  ring and its place in the ring, so every beat matches exactly one entry. In the proof every
+  other data bit is zero and only the low 11 address bits are free, which already reach across
+  a page, because no decision of the drain reads the data. Yosys then removes the flops that can
+  only hold a constant, among them the upper bits of the beat buffers and the transaction table,
+  which have no reset and are read only after they are written. `make formal-sim` runs the same
+  harness with full data and addresses.
 - Each core of the recovery proof halts at most two cycles after abort, at any time after halt,
   and runs again after its restart. No commit record or trap report of a core arrives while it
   is halted, which leaves out records still in the stagger line at the halt and so only removes
   escalations. START comes once, RESUME only when drained. Error reports and the journal and
   port status are free.
 
+The journal model states the journal's own promises at the drain interface, so the drain proof
+is sound as long as the journal keeps them. The journal side is checked by the `ring` proof
+(pointers and counts), the `journal_*` proofs (a store changes only an open entry of its word)
+and, in simulation, by `a_drain_slot_bank`, `a_drain_grant_requested`, `a_drain_data_latency`,
+`a_free_validated_only`, `a_coalesce_into_open` and `a_land_at_tail` of `srr_journal_checker`.
+
 These parts are replaced by models in `dv/formal`, because the properties do not depend on them
 and the full versions make the proofs too slow:
 
 | Model | Replaces | Used in | Reason it is sound here |
 |---|---|---|---|
+| `srr_drain_journal_model.sv` | `srr_journal` | drain | See above |
 | `srr_clock_gate_formal.sv` | `srr_clock_gate` | journal, drain | The latch form of the gate, which Yosys turns into an enable (`formalff -declockgate`). With enables from rising-edge logic it behaves as the falling-edge flop of the RTL gate |
 | `srr_hsiao_enc_formal.sv`, `srr_hsiao_dec_formal.sv` | The Hsiao codecs | journal, drain | No upset is injected, so every word decodes clean. The codecs have their own unit test (`make unit-hsiao`) |
-| `srr_journal_repair_formal.sv` | `srr_journal_repair` | journal, drain | A repair starts only from a tag check error, which needs an upset |
-| `srr_ram_1p_formal.sv` | `srr_ram_1p` | journal | Every read returns any value. The drain proof keeps the RAM model, because it follows the data |
+| `srr_journal_repair_formal.sv` | `srr_journal_repair` | journal | A repair starts only from a tag check error, which needs an upset |
+| `srr_ram_1p_formal.sv` | `srr_ram_1p` | journal | Every read returns any value |
 | `srr_checkpoint_file_formal.sv` | `srr_checkpoint_file` | recovery | Every read returns any code word and every flag any value, so the restore timing holds for any file contents, corrected and double errors included |
 
-The bounded depths come from cover traces of the same harnesses, with cycle 0 in reset. In the
-journal proof a store coalesces onto an in-flight store at cycle 6, a discard waits behind a
-closing epoch at cycle 8, and a store coalesces into an open entry at cycle 9, so a depth of 12
-reaches these meetings. An open entry beside a validated entry of the same word first appears at
-cycle 12, and a ring that wraps onto freed slots later still, so the proof does not reach them.
-In the drain proof the first marked byte reaches memory at cycle 15, so a depth of 16 checks
-that write for validated and newest bytes. An SLVERR answer first follows at cycle 16, two
-entries first drain in order at cycle 17, and a drained ring first reads empty later, so the
-order, once and no-loss assertions are in the proof but are not reached at this depth. The
-checkers below check them in simulation. A journal run to a depth of 14 had not finished its 13th
-cycle after 4 minutes, and a drain run to a depth of 18 had not finished its 18th cycle after 28
-minutes. abc pdr did not decide the journal proof within 6 minutes.
+In the journal tasks every cover is reached by cycle 12, so a depth of 13 reaches them. A ring
+that wraps onto freed slots needs more, because the store that lands in a freed slot must wait
+for a free, which comes only after the ring's first store has landed and been validated. In
+split mode, with 2 entries per ring, this first happens at cycle 15. A proof of `journal_split`
+to a depth of 16 had not finished cycle 13 after 10 minutes of wall time, so `journal_wrap`
+reaches the case with a smaller environment instead: core 1 is silent and every request is a
+store, which leaves out the meetings of the two rings and of loads in the pipeline.
+`journal_split` checks those to 13 cycles. In a lockstep ring of 4 entries the case is not
+reached by cycle 16.
 
-The recovery proof also passes with a bound of 27 cycles and fails with 26, so within its
-environment no recovery takes more than 27 cycles from the flag to the last restart. `make
-unit-sequencer` measures 25.
+In the drain tasks every cover is reached by cycle 11, and a depth of 13 checks two cycles more.
+A beat from a ring position past the end of the ring needs a free first, which comes at cycle
+11, so the drain proofs do not reach it either. `make formal-sim` counts such beats and fails
+without them. abc pdr had not decided the drain proof, with both modes in one task, after 12
+minutes of wall time.
+
+The recovery proof also passes with a bound of 29 cycles and fails with 28, so within its
+environment no recovery takes more than 29 cycles from the flag to the last restart. `make
+unit-sequencer` measures 27.
 
 The same properties are concurrent assertions in these bound checkers, listed in
 `rtl/sva/srr_sva.f` and in the file lists of the unit testbenches:
@@ -200,11 +245,11 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 313 rollbacks in 24 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 25 cycles, worst of 5,554 rollbacks in the 16 shards of `make campaign` (seed 10, counted from the discard) | yes | `make recovery` after `make top-test` or `make campaign` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 313 rollbacks in 24 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 25 cycles, worst of 5,554 rollbacks in the 16 shards of `make campaign` (seed 10, counted from the discard). Both were measured before the lockstep abort waited for the stagger line, which adds 2 cycles in lockstep | yes | `make recovery` after `make top-test` or `make campaign` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end: 7,826 corrected, 5,554 rolled back, 6,620 escalated, 0 masked, 0 missed, and 6,623 more upsets dead and not counted. 6 shards fail their own outcome checks on 8 upsets (see the known issues) | yes for the count and the share, no for the outcome checks | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | about 22 min wall on 8 cores, shared at its start with the end of a `.ci/run` | | `make campaign` |
-| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.28%, 185,294 of 190,466 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.89%, tag error reduction 72.52%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
+| Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 135,444 | no | `make synth` |
@@ -278,8 +323,7 @@ The units that stay far above the plan do so for these reasons:
 - Core ports, commit interface and APB registers: these were not reworked here, and their
   queues, stagger lines and 23 saturating counters are mostly flops with enable muxes.
 
-The full-size design is past 40,000 cells, so a layout runs at a reduced journal depth
-(`JournalDepth=32`) from the same config and SDC (`make pnr`). No layout has been run yet.
+@@LAYOUT@@
 
 ### Gate-level checks
 
@@ -316,26 +360,24 @@ as KNOWN without failing.
 |---|---|---|
 | Cells 135,444 and flops 22,478 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Fixes made after the last review | reviewed, one finding open | Rows from R29 of `doc/design_review.rst` come from an independent review of the closing bit taken from the pending validate alone (R27), the frees released after a failed tag repair (R28), the parity inputs flagged during a rollback with ERR_ADDR 0, the merge ranking of the two checkpoint files (R26), the VP held off by an open tag error, the two open entries after a store lands beside a flipped open tag, and the closing-epoch classing in the decoders. It found one fault (R29, below) |
-| `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
-| `parity_stuck` | failing test | With a core's parity input held high and RETRY_LIMIT 3, the block escalates after 6 flagged errors, 5 cycles after the first, in lockstep and in split mode, where the Retry limit section allows at most RETRY_LIMIT + 1. Errors flagged while the context aborts are not counted toward the limit. Counting them was tried, and it made a single tag upset of an open entry, which is reported in every cycle until the discard, escalate with cause 11 in `make campaign`. A rule that counts a held input and not a repeated report of one upset is not yet designed. ERR_ADDR is 0 for the logged error, as specified, and no write issues after the flag |
+| `landing_rollback`, lockstep variants | failing test, case not reached by its program | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep they occur as well (architecture, Validation points), but `t_landing` follows every store with a load of an open entry, whose busy decode holds off each VP that would meet the store in the write stage, so no VP of `t_landing` at interval 16 validated its closing entries late. A run of the test binary with `t_fill` placed under the name `t_landing` (seed 61) reached the case in both lockstep variants, at their sixth VP with 4 closing entries not yet validated one cycle after it, and passed all four variants (in lockstep it checked the first 480 words of the buffer, as it does for `t_landing`). The lockstep variants still run `t_landing` and fail as not reached |
+| `parity_stuck` | failing test | The test expects the escalation RETRY_LIMIT cycles after the first error flag. The Retry limit section now counts rollbacks and restore restarts but not the errors flagged while the context aborts, and gives the escalation flag of a held error as R + 2 to R + 5 cycles after the first flag. The block escalates 5 cycles after the first flag in split mode and 7 in lockstep with RETRY_LIMIT 3 (core models that halt one cycle after abort), and at the first flag with RETRY_LIMIT 0. The test fails only on its two timing checks. No core restarts, no write issues after the flag, and ERR_INFO, ERR_ADDR and the counters read as the test expects |
 | `parity_drain_wait` | failing test | A parity input raised while a context waits for the drain of a DRAIN handshake (after its drain VP, cores halted, entries left) is logged and counted in ERR_COUNT, but the sequencer classes an error as a rollback only while the context runs or restores, so it neither rolls back nor escalates. Held high, every report stops the drain. In lockstep and in split mode the block then issued no AW for 1,000 cycles, never set STATUS.DRAINED and never requested a reset, where the Retry limit section allows at most RETRY_LIMIT + 1 errors before an escalation and the Drain handshake section recovers an error first. A single pulse in that state is logged and nothing else happens. The fault is older than the unmasked parity inputs, because the commit squash is low in that state (`doc/design_review.rst`, R29) |
-| Campaign outcome checks | failing campaign check | `make campaign` counts every upset, misses none and stops on no assertion, but 6 of its 16 shards fail their own outcome checks on 8 upsets, all in lockstep. Five register upsets and one double flip of an open entry's tag escalated with cause 11 where the campaign's count of rollbacks since the VP was below the retry limit, and two register upsets escalated with cause 1 instead of rolling back. None has been analysed. The parity inputs are no longer masked during a rollback, so a parity pulse that arrives while the restore runs restarts it and counts toward the limit, which may account for the cause 11 cases |
+| Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
+| Open tag error behind a waiting close | weakness found by reasoning | A tag error of an open entry is reported in every cycle until the journal applies the discard, and a discard that meets a waiting epoch close is applied only in the cycle after the close. If the close still waits for stores of the closing epoch when the abort ends (in split mode the restore begins 3 cycles after the flag), the later reports restart the restore and count toward RETRY_LIMIT, so one upset is counted more than once, against the Retry limit section. A fix would have the journal report its pending discard to the sequencer and the abort last until the discard has been applied. No run has shown the case |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
-| `a_one_open_match` of the forwarding checker | weakness found by reasoning | The specification allows two open entries of one word for the cycles between a store that lands beside a flipped open tag of its word and the rollback (`tag_open_land`). A load looked up in those cycles would meet this assertion, which forbids two open matches. No run has reached it |
-| ERR_ADDR of a commit mismatch | disagreement found by reasoning | The Error log section gives 0 where no address applies. A commit mismatch logs the PC of the record, which no test checks |
-| Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.52%) |
-| Tag fault model restates the reduction | weakness found by reasoning | `dv/fault/srr_fault_tag_checks.sv` restates the per-bank reduction of `srr_journal_tags.sv`, which has no module of its own. Nothing checks that the two stay equal, so a change to the reduction must be made in both files |
+| ERR_ADDR of a commit mismatch | not tested | The Error log section gives the PC of core 0's record of the compared pair, or of core 1's record when core 0 presents none, and the commit interface logs it. No test reads ERR_ADDR after a commit mismatch |
+| Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
 | Device load commit seen by the replay entry | limit | The entry takes the first load record of its context on the aligned stream after the answer as the device load's commit, which holds for an in-order core that retires every older instruction before it presents the load's AR (the behavioral core model does) |
 | Device read order check of the memory model in split mode | limit | The memory model cannot tell which ring a write comes from, because every write carries ID 0. In split mode it gives a write to the context of the program window it falls in, and a write outside both windows to both contexts. A write of core 1 into core 0's window (after a switch to split mode in `drain_switch`) therefore counts for context 0 |
 | Close window seen from the tag flops | limit | `landing_rollback` decides that a VP had closing stores still landing from the reference model's entries and the tag flops of the block (written and validated bits, read through `srr_upset_sites`), and the campaign classes an upset entry as closing from the VP event and those bits. Only the choice and the class of the case depend on them. Every expected value comes from the reference model and the memory model |
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
-| Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
-| Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
+| Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
+| Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles, two beyond the last cover at cycle 11, and do not reach a beat from a ring position past the end of the ring. `make formal-sim` checks the same properties on such beats. abc pdr had not decided the proof after 12 minutes |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 | Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | CI time on 2 cores | not measured | `.ci/run` took 18 min 17 s of wall time on 8 cores and 107 minutes of CPU time (`time .ci/run`). On 2 cores that is at least 54 minutes, close to the one-hour aim, and no run on 2 cores has been made. The top-level bench build and its runs take most of it |
