@@ -10,6 +10,7 @@ module srr_directed_tests;
   import srr_tb_pkg::*;
 
   localparam int unsigned RecoveryBudget = 48;
+  // Escalation of a held error, cycles past RETRY_LIMIT
   localparam int unsigned HeldErrorEscalationSlack = 3;
   localparam int unsigned WaitLimit = 200000;
   localparam logic [6:0] LoadOpcode = 7'b0000011;
