@@ -280,7 +280,6 @@ as KNOWN without failing.
 | Cells 134,398 and flops 22,333 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Synthesis and timing of the latest changes | not run | `make synth` has not been run since the tag self-test, the close-window classing and the VP hold on an open tag error were added. The hold puts the 128 tag checks and their reduction in front of the VP decision of the same cycle, and the self-test adds a multiplexer and a check-bit XOR ahead of the tag flops. None of these paths has been timed |
 | Fixes made after the last review | not reviewed | Rows R26 and R27 of `doc/design_review.rst` come from an independent review of the later fixes and of the close-window and open-tag changes. The fixes made after it have had no review of their own: the closing bit of the tag array taken from the pending validate alone (R27), the frees released after a failed tag repair, the parity inputs no longer masked during a rollback with ERR_ADDR 0 for a parity error, and the merge ranking of the two checkpoint files (R26) |
-| `landing_rollback`, lockstep variants | failing test, case not reached | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep no VP of `t_landing` at interval 16 validated its closing entries late, so the lockstep variants fail as not reached |
 | `parity_stuck` escalation bound | limit | With a parity input held high the test requires the escalation flag within RETRY_LIMIT + 3 cycles of the first flag (at the first flag with RETRY_LIMIT 0). The Retry limit section does not give this bound, so the figure is the testbench's own. The test counts a restart of the restore for every error flagged from the cycle after both cores of the context have raised `core_halted_i` up to the escalation flag, because the restore port shows no beat before the escalation |
 | Campaign outcome checks | failing campaign check | `make campaign` counts every upset, misses none and stops on no assertion, but 6 of its 16 shards fail their own outcome checks on 8 upsets, all in lockstep. Five register upsets and one double flip of an open entry's tag escalated with cause 11 where the campaign's count of rollbacks since the VP was below the retry limit, and two register upsets escalated with cause 1 instead of rolling back. None has been analysed. The parity inputs are no longer masked during a rollback, so a parity pulse that arrives while the restore runs restarts it and counts toward the limit, which may account for the cause 11 cases |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
