@@ -236,7 +236,8 @@ task automatic test_parity_stuck();
     core = cores[variant];
     limit = limits[variant];
     ctx = (modes[variant] == MODE_SPLIT) ? core : 0;
-    bound = (limit == 0) ? 0 : limit + HeldErrorEscalationSlack;
+    bound = (limit == 0) ? 0 :
+        limit + ((modes[variant] == MODE_SPLIT) ? HeldErrorSlackSplit : HeldErrorSlackLockstep);
     expected_cause = (limit == 0) ? RetryLimitCause : ParityCause;
     what = $sformatf(
         "parity_stuck: %s mode, parity of core%0d held high, RETRY_LIMIT %0d",

@@ -10,8 +10,12 @@ module srr_directed_tests;
   import srr_tb_pkg::*;
 
   localparam int unsigned RecoveryBudget = 48;
-  // Escalation of a held error, cycles past RETRY_LIMIT
-  localparam int unsigned HeldErrorEscalationSlack = 3;
+
+  // Escalation of an error flagged in every cycle, cycles past RETRY_LIMIT after the first flag
+  // at most (Retry limit section)
+  localparam int unsigned HeldErrorSlackSplit = 3;
+  localparam int unsigned HeldErrorSlackLockstep = 5;
+
   localparam int unsigned WaitLimit = 200000;
   localparam logic [6:0] LoadOpcode = 7'b0000011;
   localparam logic [31:0] RetryLimitCause = 32'(ERR_RETRY_LIMIT);
