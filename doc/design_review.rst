@@ -634,14 +634,15 @@ Findings
        older than the change, because the commit squash that used to mask the parity inputs is
        low in that state.
      - Medium
-     - Open (``srr_sequencer_context.sv``, ``srr_sequencer.sv``). The Drain handshake section
-       says only that an error during the handshake is recovered first, and does not say how for a
-       context whose cores are halted at its drain VP. Either the sequencer rolls back or escalates
-       such an error, as that section and the Retry limit section read now, or the specification
-       gives it an outcome that cannot hang the handshake, for example an escalation of a
-       persistent error.
-     - ``parity_drain_wait`` fails in both held variants and in the pulsed one, and is listed as
-       a known failure.
+     - Fixed. A context that waits for its drain has no open epoch, and its cores are restored
+       before they run again, so the specification now counts it among the contexts that do not
+       run (Requests while a context does not run). An error of such a context that would roll
+       back is logged and counted in ERR_COUNT, starts no rollback, is not counted toward
+       RETRY_LIMIT and no longer stops the drain (``srr_sequencer.sv``). An error flagged while the
+       context halts for the handshake, before its drain VP, still rolls back.
+     - ``parity_drain_wait`` now expects, in both held variants and the pulsed one, STATUS.DRAINED
+       with no abort, rollback or escalation and the error counted in ERR_COUNT, and the pulsed
+       variant then resumes and ends with the golden state. ``make unit-sequencer`` passes.
 
 Changes without a finding
 -------------------------
