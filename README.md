@@ -94,8 +94,11 @@ The table gives the CPU time of every target, taken with `/usr/bin/time` on each
 `make JOBS=2 lint elab test mutants formal coverage` in a fresh build folder with an empty
 `ccache`. The machine was shared with other builds and ran about 20 processes on its 8 cores.
 Under that load a process takes more CPU time than on an idle machine, and repeated runs scatter
-(one `matmul_lockstep` run took 33 s, 40 s and 42 s), so compare the two columns with each other
-and not with the idle figure above. A target that did not change was measured once.
+(one `matmul_lockstep` run took 33 s, 39 s, 40 s and 42 s), so compare the two columns with each
+other and not with the idle figure above. A target that did not change was measured once. The
+measurement was stopped after 15 of the 56 top-level runs. Two of them, `programs_lockstep` and
+`programs_split`, reached the 900-second wall-time limit of a run (`DV_TIMEOUT`) under that load
+after 264 and 325 CPU seconds and failed, and they are not counted in the table.
 
 | Target | Before, CPU min | After, CPU min | Measured by |
 |---|---:|---:|---|
@@ -108,16 +111,16 @@ and not with the idle figure above. A target that did not change was measured on
 | Programs and golden state | 0.5 | unchanged | `make dv-programs dv-golden` |
 | Top-level bench, Verilator | 6.4 | unchanged | `make dv-sim` |
 | Top-level bench, C++ | 38.2 | 14.2 | `make dv-sim` |
-| Top-level runs | 1.8 per run (7 of 56 runs) | unchanged | `make top-test` |
+| Top-level runs, 13 of 56 | 14.8 | unchanged | `make top-test` |
 
 These changes made the same checks cheaper:
 
 - The files of the top-level bench that hold only test processes are compiled as Verilator's
   slow code, without optimization. `scripts/cold_processes.sh` moves them from the fast to the
   slow class list after Verilator has run. They are 62 of the bench's 274 files and 36 of its
-  71 MB of C++, and at `-Os` they took most of its compile time. The largest (5 MB) holds
-  `model_selftest`, with the reference model's drain check inlined eight times, and took 392 s at
-  `-Os` and takes 16 s at `-O0`. A profile of `matmul_lockstep` (`perf record`) puts 0.24% of the
+  71 MB of C++. At `-Os` they took 1,662 of the 2,274 CPU seconds spent in the compiler, and at
+  `-O0` they take 245. The largest (5 MB) holds `model_selftest`, with the reference model's
+  drain check inlined eight times, and took 392 s at `-Os` and takes 16 s at `-O0`. A profile of `matmul_lockstep` (`perf record`) puts 0.24% of the
   run in these processes, and the run prints the same log and writes the same coverage file as
   with the old build. Every other file is compiled as before.
 - The tag self-test bench is compiled with `-O0`, like the other unit benches whose run is short.
@@ -140,12 +143,13 @@ The drain proof was also run with `abc bmc3` in place of smtbmc with yices. The 
 16 steps took 124 s and the next had not finished two minutes later, where yices took 247 s for
 the whole proof in the same measurement, so the engine was kept.
 
-The top-level bench saves about 24 CPU minutes under the load above, and about 22 on an idle
-machine if the saving scales with the total, so a whole run is estimated at about 125 CPU
+The changes save 24.9 CPU minutes under the load above. On an idle machine the same work takes
+less CPU time (the Verilator front end of the top-level bench took 383 s here and about 250 s
+there), so the saving there is estimated at 16 to 21 minutes, and a whole run at 126 to 131 CPU
 minutes. On 2 cores the run is bound by CPU time from its start, because the Verilator front end
 of the top-level bench runs on one core beside the unit benches, lint, the mutant rows and the
 proofs, and only the last top-level runs and the coverage merge form a serial tail of a few
-minutes. A 2-core run is therefore estimated at about 65 minutes of wall time, plus the package
+minutes. A 2-core run is therefore estimated at 65 to 70 minutes of wall time, plus the package
 installation. On 8 cores the `-Os` compile of the 5 MB file was on the serial path, between the
 Verilator front end and the first top-level run, so the 8-core wall time should fall by a few
 minutes as well. Neither figure has been measured after the changes.
@@ -344,7 +348,7 @@ as KNOWN without failing.
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
 | Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
-| CI time on 2 cores | not measured | Estimated at about 65 minutes of wall time from about 125 CPU minutes (`time .ci/run`, see "CI time"), within the 120-minute limit. The top-level runs take most of it, and no run on 2 cores has been made |
+| CI time on 2 cores | not measured | Estimated at 65 to 70 minutes of wall time from 126 to 131 CPU minutes (`time .ci/run`, see "CI time"), within the 120-minute limit. The top-level runs take most of it, and no run on 2 cores has been made |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
