@@ -44,6 +44,9 @@ def run_qemu(elf, entry, halt, start, end, dump):
         "set pagination off",
         "set confirm off",
         "set architecture riscv:rv32",
+        # Allow a slow QEMU start on a loaded machine; at gdb's default of 2 s the replies fall
+        # out of step with the requests and the connection fails
+        "set remotetimeout 60",
         f"target remote | exec {qemu}",
         # The reset ROM jumps to the start of RAM, which is not the entry of a window-1 program
         f"set $pc = {entry:#x}",
