@@ -407,7 +407,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 135,444 and flops 22,478 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Fixes made after the last review | reviewed, one finding open | Rows from R29 of `doc/design_review.rst` come from an independent review of the closing bit taken from the pending validate alone (R27), the frees released after a failed tag repair (R28), the parity inputs flagged during a rollback with ERR_ADDR 0, the merge ranking of the two checkpoint files (R26), the VP held off by an open tag error, the two open entries after a store lands beside a flipped open tag, and the closing-epoch classing in the decoders. It found one fault (R29, below) |
+| Changes made after the last review | not reviewed | Rows from R29 of `doc/design_review.rst` come from an independent review of the closing bit taken from the pending validate alone (R27), the frees released after a failed tag repair (R28), the parity inputs flagged during a rollback with ERR_ADDR 0, the merge ranking of the two checkpoint files (R26), the VP held off by an open tag error, the two open entries after a store lands beside a flipped open tag, and the closing-epoch classing in the decoders. It found one fault (R29), which is fixed. These later changes have had no review of their own: the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing vector, and the fix of R29, whose RTL the reviewer read and ran only in a private copy of the sequencer bench |
 | `landing_rollback`, lockstep variants | failing test, case not reached by its program | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep they occur as well (architecture, Validation points), but `t_landing` follows every store with a load of an open entry, whose busy decode holds off each VP that would meet the store in the write stage, so no VP of `t_landing` at interval 16 validated its closing entries late. A run of the test binary with `t_fill` placed under the name `t_landing` (seed 61) reached the case in both lockstep variants, at their sixth VP with 4 closing entries not yet validated one cycle after it, and passed all four variants (in lockstep it checked the first 480 words of the buffer, as it does for `t_landing`). The lockstep variants still run `t_landing` and fail as not reached |
 | `parity_stuck` | failing test | The test expects the escalation RETRY_LIMIT cycles after the first error flag. The Retry limit section now counts rollbacks and restore restarts but not the errors flagged while the context aborts, and gives the escalation flag of a held error as R + 2 to R + 5 cycles after the first flag. The block escalates 5 cycles after the first flag in split mode and 7 in lockstep with RETRY_LIMIT 3 (core models that halt one cycle after abort), and at the first flag with RETRY_LIMIT 0. The test fails only on its two timing checks. No core restarts, no write issues after the flag, and ERR_INFO, ERR_ADDR and the counters read as the test expects |
 | `parity_drain_wait` | failing test | A parity input raised while a context waits for the drain of a DRAIN handshake (after its drain VP, cores halted, entries left) is logged and counted in ERR_COUNT, but the sequencer classes an error as a rollback only while the context runs or restores, so it neither rolls back nor escalates. Held high, every report stops the drain. In lockstep and in split mode the block then issued no AW for 1,000 cycles, never set STATUS.DRAINED and never requested a reset, where the Retry limit section allows at most RETRY_LIMIT + 1 errors before an escalation and the Drain handshake section recovers an error first. A single pulse in that state is logged and nothing else happens. The fault is older than the unmasked parity inputs, because the commit squash is low in that state (`doc/design_review.rst`, R29) |
