@@ -267,7 +267,79 @@ The units that stay far above the plan do so for these reasons:
 - Core ports, commit interface and APB registers: these were not reworked here, and their
   queues, stagger lines and 23 saturating counters are mostly flops with enable muxes.
 
-@@LAYOUT@@
+### Layout by unit
+
+The design is far past the 40,000 cells at which a layout may run at a reduced size or unit by
+unit. `make synth` at `JournalDepth=32` gives 95,011 cells, and an earlier layout of the whole
+design at that depth did not finish routing on 2 cores, so `make pnr` lays the design out one
+unit at a time at `JournalDepth=32`. Every unit uses the same `syn/config.mk` and
+`syn/constraint.sdc`. `SRR_UNIT` selects the module that is the top of a run and `PNR_UNITS`
+lists the units of `make pnr`, which runs the flow to the end for each unit and then
+`syn/pnr_report.sh`. You can run a single unit with `make -C syn pnr-<module> BUILD=<folder>`.
+
+Cells and flops per unit at `JournalDepth=32`, from the hierarchical synthesis of the whole
+design (`make -C syn` flow `synth` with `SRR_JOURNAL_DEPTH=32`):
+
+| Unit | Module | Cells | Flops |
+|---|---|---:|---:|
+| Journal (tag array, pipeline and both banks) | `srr_journal` | 22,312 | 3,027 |
+| Register checkpoint | `srr_checkpoint` | 17,901 | 5,725 |
+| Core ports and lockstep mirror | 2 x `srr_core_port`, `srr_lockstep_axi` | 12,513 | 2,011 |
+| APB registers | `srr_apb_regs` | 11,493 | 1,592 |
+| Drain engine | `srr_drain` | 9,471 | 2,128 |
+| Load forwarding | `srr_forward` | 7,250 | 800 |
+| Commit interface | `srr_commit_if` | 7,028 | 1,967 |
+| Recovery sequencer | `srr_sequencer` | 5,533 | 275 |
+| Memory port | `srr_mem_port` | 1,267 | 417 |
+| Top and reset synchronizer | `srr_top`, `srr_reset_sync` | 243 | 2 |
+| Total | | 95,011 | 17,944 |
+
+The journal unit holds both banks, and each bank is one RM_IHPSG13_1P_64x64_c2_bm_bist macro.
+At a depth of 32 a bank has 16 rows, and `srr_ram_1p` uses the low 16 rows of the 64-word macro
+(the upper address bits are 0). The BIST inputs are tied inactive and `A_DLY` is tied high. The
+journal core is 1,260 by 1,360 um, wide enough for a 784 um macro and its 40 um halo. The macro
+placer puts the macros at the top and bottom edges, so the journal's 2,739 pins are kept to the
+left and right edges. Every other unit is sized by a core utilization of 45%. In every unit the
+core is 20 um inside the die for the power ring.
+
+The power grid is the platform's, with a grid over each macro that joins its `VDD!`,
+`VDDARRAY!` and `VSS!` pins on Metal4 to TopMetal1 through Metal5 stripes at a 10 um pitch
+(`syn/pdn.tcl`).
+
+Each port of a layout leaves 30% of the period to the logic outside it, with a minimum input
+delay of 0.3 ns. The ports of a unit are timed against a clock pin of the unit's own clock tree,
+because the neighbouring units launch and capture on the same tree. The self-test ports run from
+flops of `srr_apb_selftest` through the unit to its result flops, so they get 20% of the period
+before the unit and 10% after it. A path with logic on both sides of a unit boundary is timed only
+in a layout of the whole design, which has not been run. The resizer may add hold buffers up to
+60% of the instances instead of 20% (`syn/hold_buffers.tcl`), because a small unit that registers
+its inputs directly needs about one hold buffer per input bit.
+
+The table gives the units that were laid out from this commit, each with
+`make -C syn pnr-<module> NPROC=2` on a shared 8-core machine and then `syn/pnr_report.sh`. The
+slack figures are the worst of the unit at each corner after the final report's extraction. Hold
+is repaired with a margin of 0.2 ns (`HOLD_SLACK_MARGIN`).
+
+| Unit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `srr_mem_port` | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
+
+Cells include the hold buffers and any macros, and leave out fill cells. The other units did not
+finish. What each reached is listed below and in the known issues.
+
+- `srr_journal`, first floorplan (die 1,300 by 1,000 um, pins on every edge): after clock tree
+  synthesis the worst setup slack was +0.01 ns and hold was repaired. Global routing then failed
+  with congestion (GRT-0116, total overflow 4,047, most of it on Metal2), where the 1,472
+  `journal_tags_o` pins met the channel between the upper macro and the die edge. Pin access
+  alone took 44 minutes on one thread in the global route step, and the detailed router repeats
+  it.
+- `srr_journal`, second floorplan (as in `syn/config.mk` now): @@JOURNAL2@@
+- `srr_sequencer`: @@SEQUENCER@@
+- `srr_lockstep_axi`: clock tree synthesis first stopped at the resizer's limit of 20% hold
+  buffers, with 835 inserted. `syn/hold_buffers.tcl` raises the limit, and the unit has not been
+  run again since.
+- `srr_checkpoint`, `srr_drain`, `srr_forward`, `srr_core_port`, `srr_commit_if` and
+  `srr_apb_regs` have not been laid out.
 
 ## Known issues
 
@@ -298,7 +370,9 @@ as KNOWN without failing.
 | Journal ownership beyond 12 cycles (`make formal-journal`) | bounded proof | The bounded proof does not reach an open entry beside a validated entry of the same word (first at cycle 12) or a ring that wraps onto freed slots. Those cases rest on `srr_journal_owner_checker` and `a_one_open_per_word` in simulation |
 | Drain order and no loss (`make formal-drain`) | bounded proof short of the property | At a depth of 16 cycles the proof reaches one drained write and checks that it carries validated, newest bytes. SLVERR, a second write, two entries drained in order and a ring drained empty appear at cycle 16 or later, so `drain_ring_order`, `drain_*_once` and `drain_*_not_lost` are in the proof but unreached, and rest on `srr_drain_order_checker` in simulation |
 | `recovery_bound` of `srr_sequencer_checker` | weakness found by reasoning | It counts from the cycle after the report reaches the sequencer and allows 48 cycles from there, two more than the specification allows from the flag. `srr_recovery_checker` and the `recovery` proof apply the bound from the flag |
-| Layout (`make pnr`) | not met, not finished | One `make pnr` at `JournalDepth=32` ran from an earlier commit (0a73007, before the tag self-test, the close-window classing and the open-tag VP hold), on 2 cores. After clock tree synthesis the worst setup slack was -0.22 ns, and after global routing -0.62 ns (total -19.44 ns), on the recovery path from the reset synchronizer's output to the flops it resets and on paths from the core request inputs into the lockstep request delay line. Detailed routing had not finished when these figures were taken, so there are no DRC, hold or sign-off figures. The flow's default power grid was used, and whether it reaches the power pins of the SRAM macros has not been checked |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. The journal's first floorplan failed global routing with congestion at its tag output pins, and its second floorplan had not reached detailed routing at the end of this work. `srr_sequencer` was still in detailed routing. The other units have not been run. On the shared machine pin access of the journal took 44 minutes on one thread, and the detailed router repeats it |
+| Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
+| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
 | CI time on 2 cores | not measured | `.ci/run` took 18 min 17 s of wall time on 8 cores and 107 minutes of CPU time (`time .ci/run`). On 2 cores that is at least 54 minutes, close to the one-hour aim, and no run on 2 cores has been made. The top-level bench build and its runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
