@@ -204,12 +204,14 @@ Findings
        layout is allowed.
      - Medium
      - Wide word registers (tag fields, checkpoint slots, drain beat buffers) are written through
-       ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs at
-       a journal depth of 32 from the same config.
+       ``srr_clock_gate``. The full-size design is synthesized and timed, and the layout runs
+       unit by unit at a journal depth of 32 from the same config and SDC.
      - ``make synth``: 130,899 cells, 21,505 flops, 272 clock gates and the two macros, with a
        table per unit. The cell count is far above the plan's figure, mostly per-entry compare
        and parity logic of the tag array, and stands in the README's known issues.
-       ``make pnr`` has not been run.
+       ``make pnr``: the memory port is laid out with every net routed, no router DRC violation
+       and positive slack at both corners. The other units have not finished, as the README's
+       known issues say.
    * - R13
      - One program run per injection at about 30,000 cycles is 6×10^8 cycles for 20,000 upsets,
        about 25 minutes on a 2-core machine with assertions and the model on.
