@@ -29,8 +29,8 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 # Join the Metal4 supply pins of each RAM macro to TopMetal1 through Metal5 stripes. The macro
 # is 64.36 um tall, so a 10 um pitch gives every macro six stripes of each net.
 set ram_masters {}
-foreach master [[ord::get_db] getLibs] {
-  foreach cell [$master getMasters] {
+foreach library [[ord::get_db] getLibs] {
+  foreach cell [$library getMasters] {
     if {[string match RM_IHPSG13_* [$cell getName]]} {
       lappend ram_masters [$cell getName]
     }
