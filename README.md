@@ -270,15 +270,17 @@ The units that stay far above the plan do so for these reasons:
 ### Layout by unit
 
 The design is far past the 40,000 cells at which a layout may run at a reduced size or unit by
-unit. `make synth` at `JournalDepth=32` gives 95,011 cells, and an earlier layout of the whole
+unit. Synthesis at `JournalDepth=32` gives 95,011 cells, and an earlier layout of the whole
 design at that depth did not finish routing on 2 cores, so `make pnr` lays the design out one
 unit at a time at `JournalDepth=32`. Every unit uses the same `syn/config.mk` and
 `syn/constraint.sdc`. `SRR_UNIT` selects the module that is the top of a run and `PNR_UNITS`
 lists the units of `make pnr`, which runs the flow to the end for each unit and then
 `syn/pnr_report.sh`. You can run a single unit with `make -C syn pnr-<module> BUILD=<folder>`.
 
-Cells and flops per unit at `JournalDepth=32`, from the hierarchical synthesis of the whole
-design (`make -C syn` flow `synth` with `SRR_JOURNAL_DEPTH=32`):
+Cells and flops per unit at `JournalDepth=32` come from the hierarchical synthesis of the whole
+design at that depth (the flow's `synth` step with `SRR_JOURNAL_DEPTH=32`, summed by
+`syn/synth_report.sh`). `make synth SYNTH_DEPTH=32` runs the same step and adds the timing, which
+was not run here.
 
 | Unit | Module | Cells | Flops |
 |---|---|---:|---:|
@@ -329,8 +331,9 @@ finish. What each reached is listed below and in the known issues.
 
 - `srr_journal`, first floorplan (die 1,300 by 1,000 um, pins on every edge): after clock tree
   synthesis the worst setup slack was +0.01 ns and hold was repaired. Global routing then failed
-  with congestion (GRT-0116, total overflow 4,047, most of it on Metal2), where the 1,472
-  `journal_tags_o` pins met the channel between the upper macro and the die edge. Pin access
+  with congestion (GRT-0116, total overflow 4,047, of which 2,331 on Metal2). Of the 2,029
+  congested regions, 2,026 lay between the upper macro and the top edge, and 2,015 held
+  `journal_tags_o` nets. Pin access
   alone took 44 minutes on one thread in the global route step, and the detailed router repeats
   it.
 - `srr_journal`, second floorplan (as in `syn/config.mk` now): @@JOURNAL2@@
