@@ -56,9 +56,10 @@ ifeq ($(SRR_UNIT),srr_journal)
 export DIE_AREA        = 0 0 1300 1400
 export CORE_AREA       = 20 20 1280 1380
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
-else ifneq ($(filter $(SRR_UNIT),srr_sequencer srr_lockstep_axi),)
-# These units have about 1,400 pins for 5,000 cells, so a die sized for 45% leaves their
-# pins crowded on its edges and the router's first pass with thousands of violations.
+else ifneq ($(filter $(SRR_UNIT),srr_sequencer srr_lockstep_axi srr_forward srr_drain),)
+# These units have 1,400 to 2,600 pins for 5,000 to 9,000 cells. At 45% the die of
+# srr_forward has too few pin slots, and the others leave the router's first pass with
+# thousands of violations at the crowded edges.
 export CORE_UTILIZATION = 25
 export CORE_MARGIN      = 20
 else
