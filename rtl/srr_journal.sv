@@ -182,6 +182,7 @@ module srr_journal
   logic                                                             repair_report_ring;
   srr_error_t                                                       repair_report;
   logic                                                             repair_report_taken;
+  logic                                                             repair_land_hold;
   logic                [      NumContexts-1:0]                      tags_unsettled;
   logic                                                             lookup_hold;
 
@@ -532,7 +533,8 @@ module srr_journal
 
   // Connect the banks
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign bank_insert_write_valid[bank] = write_q.valid && (write_q.slot[0] == 1'(bank));
+    assign bank_insert_write_valid[bank] = write_q.valid && (write_q.slot[0] == 1'(bank)) &&
+        !repair_land_hold;
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       assign bank_tags[bank][row] = tags[row*NumBanks+bank];
@@ -587,6 +589,8 @@ module srr_journal
       .ram_rdata_i       (bank_rdata),
       .write_block_i     (write_land),
       .land_slot_i       (write_q.slot),
+      .land_word_addr_i  (write_q.info.word_addr),
+      .land_hold_o       (repair_land_hold),
       .write_valid_o     (repair_write_valid),
       .write_slot_o      (repair_write_slot),
       .write_word_addr_o (repair_write_word_addr),

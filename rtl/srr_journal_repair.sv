@@ -16,6 +16,8 @@ module srr_journal_repair
     input  logic            [    NumBanks-1:0][JournalRamWidth-1:0] ram_rdata_i,
     input  logic                                                    write_block_i,
     input  srr_slot_t                                               land_slot_i,
+    input  srr_word_addr_t                                          land_word_addr_i,
+    output logic                                                    land_hold_o,
     output logic                                                    write_valid_o,
     output srr_slot_t                                               write_slot_o,
     output srr_word_addr_t                                          write_word_addr_o,
@@ -51,6 +53,13 @@ module srr_journal_repair
   logic                                      report_valid_q;
   logic                                      report_ring_q;
   srr_error_t                                report_q;
+  logic                                      rewrite_q;
+  logic                                      rewrite_ring_q;
+  srr_word_addr_t                            rewrite_word_addr_q;
+  logic                                      rewrite_seen;
+  logic                                      rewrite_report;
+  logic                                      owned;
+  srr_slot_t                                 owned_slot;
 
   logic                                      pick_valid;
   srr_slot_t                                 pick_slot;
@@ -85,7 +94,7 @@ module srr_journal_repair
     state_d = state_q;
     unique case (state_q)
       REPAIR_IDLE: begin
-        if (pick_valid && !report_valid_q) begin
+        if (pick_valid && !report_valid_q && !rewrite_q) begin
           state_d = REPAIR_READ;
         end
       end
@@ -131,6 +140,33 @@ module srr_journal_repair
       landed_q <= 1'b1;
     end
   end
+
+  // Note a closing store that lands in a failing entry which the repair neither works on nor
+  // starts on in this cycle. The landing writes correct fields and check bits, so the entry needs
+  // no repair, but the upset must still be logged as a corrected tag error.
+  assign owned = (state_q != REPAIR_IDLE) || (state_d == REPAIR_READ);
+  assign owned_slot = (state_q == REPAIR_IDLE) ? pick_slot : slot_q;
+  assign rewrite_seen = write_block_i && candidate_i[land_slot_i[SlotBits-1:0]] &&
+      !(owned && owned_slot == land_slot_i) && state_q != REPAIR_FAILED;
+  assign rewrite_report = rewrite_q && state_q == REPAIR_IDLE && !report_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewrite_q <= 1'b0;
+      rewrite_ring_q <= 1'b0;
+      rewrite_word_addr_q <= '0;
+    end else if (rewrite_seen) begin
+      rewrite_q <= 1'b1;
+      rewrite_ring_q <= (mode_i == MODE_SPLIT) ? land_slot_i[0] : 1'b0;
+      rewrite_word_addr_q <= land_word_addr_i;
+    end else if (rewrite_report) begin
+      rewrite_q <= 1'b0;
+    end
+  end
+
+  // Hold every insert landing until the noted rewrite has been reported, so that a second one
+  // cannot overwrite the note. A failed repair escalates and reports nothing more.
+  assign land_hold_o = rewrite_q && state_q != REPAIR_FAILED;
 
   // Capture the macro output in the cycle after the grant, with the fields beside it. The
   // self-test word is loaded into the same register, so no mux sits between it and the decoder,
@@ -182,6 +218,15 @@ module srr_journal_repair
       report_q.uncorrectable <= ecc_class == ECC_DOUBLE;
       report_q.addr          <= (ecc_class == ECC_DOUBLE) ? {code_q.info.word_addr, 2'b00} :
           {corrected_info.word_addr, 2'b00};
+      report_q.syndrome <= '0;
+    end else if (rewrite_report) begin
+      report_valid_q <= 1'b1;
+      report_ring_q <= rewrite_ring_q;
+      report_q.valid <= 1'b1;
+      report_q.cause <= ERR_TAG_PARITY;
+      report_q.validated <= 1'b1;
+      report_q.uncorrectable <= 1'b0;
+      report_q.addr <= {rewrite_word_addr_q, 2'b00};
       report_q.syndrome <= '0;
     end else if (report_taken_i) begin
       report_valid_q <= 1'b0;

@@ -68,22 +68,32 @@ module srr_journal_checker
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
 
-  logic      [NumContexts-1:0][OccupancyWidth-1:0] ring_size;
-  srr_slot_t [NumContexts-1:0]                     position_mask;
-  srr_slot_t [NumContexts-1:0]                     pending_allocations;
-  logic      [NumContexts-1:0]                     ring_active;
-  logic      [NumContexts-1:0]                     open_left;
-  logic      [NumContexts-1:0]                     discard_owed_q;
-  logic                                            open_duplicate;
-  logic      [   NumBanks-1:0]                     bank_grant_count_ok;
+  logic           [NumContexts-1:0][OccupancyWidth-1:0] ring_size;
+  srr_slot_t      [NumContexts-1:0]                     position_mask;
+  srr_slot_t      [NumContexts-1:0]                     pending_allocations;
+  logic           [NumContexts-1:0]                     ring_active;
+  logic           [NumContexts-1:0]                     open_left;
+  logic           [NumContexts-1:0]                     discard_owed_q;
+  logic                                                 open_duplicate;
+  logic           [   NumBanks-1:0]                     bank_grant_count_ok;
   // Only the flags of the repaired entry are checked
   // verilator lint_off UNUSEDSIGNAL
-  srr_tag_t                                        repair_tag;
+  srr_tag_t                                             repair_tag;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                            repair_allocation_lost_q;
-  logic                                            repair_ring;
-  logic                                            repair_entry_kept;
-  logic                                            repair_landed_q;
+  logic                                                 repair_allocation_lost_q;
+  logic                                                 repair_ring;
+  logic                                                 repair_entry_kept;
+  logic                                                 repair_landed_q;
+  // Only the flags and fields of the landing entry are checked
+  // verilator lint_off UNUSEDSIGNAL
+  srr_tag_t                                             landing_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                 landing_over_error;
+  logic                                                 rewrite_owed_q;
+  logic                                                 rewrite_ring_q;
+  srr_word_addr_t                                       rewrite_word_addr_q;
+  logic           [            4:0]                     rewrite_age_q;
+  logic           [NumContexts-1:0]                     open_tag_report;
 
   // Size each ring for the mode
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
@@ -429,6 +439,56 @@ module srr_journal_checker
         !$past(
         validate_pending_q[ring]
     ));
+  end
+
+  // Every store that lands over a failing tag of validated data leads to a corrected report of
+  // that entry, from the repair or from the landing itself, unless a repair has failed. One such
+  // landing is followed at a time.
+  assign landing_tag = journal_tags_o[write_slot[SlotBits-1:0]];
+  assign landing_over_error = write_land && !ring_discard[write_ring] && landing_tag.written &&
+      (landing_tag.validated || validate_pending_q[write_ring]) &&
+      !tag_code_holds(
+      landing_tag.word_addr, landing_tag.mask, landing_tag.device, landing_tag.check
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewrite_owed_q <= 1'b0;
+      rewrite_ring_q <= 1'b0;
+      rewrite_word_addr_q <= '0;
+      rewrite_age_q <= '0;
+    end else if (landing_over_error && !rewrite_owed_q) begin
+      rewrite_owed_q <= 1'b1;
+      rewrite_ring_q <= write_ring;
+      rewrite_word_addr_q <= write_word_addr;
+      rewrite_age_q <= '0;
+    end else if (rewrite_owed_q && journal_seq_error_o[rewrite_ring_q].valid &&
+                 journal_seq_error_o[rewrite_ring_q].cause == ERR_TAG_PARITY &&
+                 journal_seq_error_o[rewrite_ring_q].validated &&
+                 journal_seq_error_o[rewrite_ring_q].addr == {rewrite_word_addr_q, 2'b00}) begin
+      rewrite_owed_q <= 1'b0;
+    end else if (rewrite_owed_q && rewrite_age_q != '1) begin
+      rewrite_age_q <= rewrite_age_q + 1'b1;
+    end
+  end
+
+  a_rewrite_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rewrite_owed_q && repair_failed == '0 |-> rewrite_age_q != '1);
+
+  // A discard ends the open tag report of its ring one cycle after it is asked for, also when it
+  // waits for a close, so one upset of an open entry is never reported after the abort
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_open_report_end
+    assign open_tag_report[ring] = journal_seq_error_o[ring].valid &&
+        journal_seq_error_o[ring].cause == ERR_TAG_PARITY && !journal_seq_error_o[ring].validated;
+
+    a_open_tag_report_ends :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_journal_discard_i[ring] && !mode_change |-> ##2 !open_tag_report[ring]);
+
+    a_no_open_tag_report_behind_discard :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      discard_owed_q[ring] |-> !open_tag_report[ring]);
   end
 
   // At most one open entry per word address in a ring

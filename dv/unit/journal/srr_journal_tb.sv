@@ -1972,6 +1972,129 @@ module srr_journal_tb;
                                                        escalated));
   endtask
 
+  // Collect the validated tag reports of ring 0 once per cycle
+  srr_error_t tag_reports[$];
+  logic collect_tag_reports;
+
+  always @(negedge clk) begin
+    if (collect_tag_reports && errors[0].valid && errors[0].cause == ERR_TAG_PARITY &&
+        errors[0].validated) begin
+      tag_reports.push_back(errors[0]);
+    end
+  end
+
+  // Flip a tag of a validated entry and of a closing entry together, while a store of the closing
+  // epoch still has to land in the second one. The repair takes the lower, validated entry first,
+  // so the store rewrites the closing entry before the repair reaches it. Both upsets must be
+  // reported as corrected tag errors, each with its own address and in a cycle of its own.
+  task automatic rewrite_before_repair();
+    srr_slot_t      validated_slot;
+    srr_slot_t      closing_slot;
+    srr_word_addr_t validated_word;
+    srr_word_addr_t closing_word;
+    request_t       request;
+    int unsigned    guard;
+    logic           landed;
+    logic           repair_elsewhere;
+    string          name;
+    $display("journal: closing entry rewritten by its store while the repair works on another");
+    name = "rewrite before the repair";
+    validated_word = srr_word_addr_t'(30'h0135_7900);
+    closing_word = srr_word_addr_t'(30'h0135_7a40);
+    expect_errors = 1'b1;
+    restart();
+    if (cfg.mode != MODE_LOCKSTEP) begin
+      run_phase(MODE_LOCKSTEP, 0);
+    end
+    quiesce();
+
+    // Store the validated entry and the open entry of the closing word
+    store_validated(validated_word, 4'b1111, 32'h2468_0001, validated_slot);
+    closing_slot = position_slot(1'b0, model_tail[0]);
+    send_store(closing_word, 4'b1111, 32'h2468_0002);
+
+    // Take the VP as the second store to the closing word leaves the match stage
+    request.write = 1'b1;
+    request.device = 1'b0;
+    request.word_addr = closing_word;
+    request.strb = 4'b1111;
+    request.data = 32'h2468_0003;
+    directed_queue.push_back(request);
+    guard = 0;
+    while (!(dut.match_q.valid && dut.match_q.write) && guard < 100) begin
+      step();
+      guard++;
+    end
+    directed_validate = 1'b1;
+    guard = 0;
+    do begin
+      step();
+      guard++;
+    end while (!validate[0] && guard < 20);
+    directed_validate = 1'b0;
+    step();
+    if (!dut.inflight_ring_busy[0] || !dut.validate_pending_q[0]) begin
+      fail($sformatf("%s: the store had landed before the upsets", name));
+    end
+
+    // Flip an address bit of both tags in the same cycle
+    tag_reports.delete();
+    collect_tag_reports = 1'b1;
+    skip_ring_checks = 1'b1;
+    flip_tag(validated_slot, TagBits'(1) << 3);
+    #1;
+    flip_tag(closing_slot, TagBits'(1) << 9);
+
+    // Watch the landing and what the repair works on in that cycle
+    landed = 1'b0;
+    repair_elsewhere = 1'b0;
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      step();
+      if (!landed && !dut.inflight_ring_busy[0]) begin
+        landed = 1'b1;
+      end
+    end
+    if (dut.u_repair.slot_q == validated_slot) begin
+      repair_elsewhere = 1'b1;
+    end
+    collect_tag_reports = 1'b0;
+    if (!landed || !repair_elsewhere) begin
+      fail($sformatf(
+           "%s: landed %0d, repair took the validated entry %0d", name, landed, repair_elsewhere));
+    end
+
+    // Expect one corrected report of each entry
+    if (tag_reports.size() != 2) begin
+      fail($sformatf("%s: %0d corrected tag reports, expected 2", name, tag_reports.size()));
+    end
+    foreach (tag_reports[index]) begin
+      if (tag_reports[index].uncorrectable ||
+          (tag_reports[index].addr != {validated_word, 2'b00} &&
+           tag_reports[index].addr != {closing_word, 2'b00})) begin
+        fail($sformatf(
+             "%s: report uncorrectable %0d at %h",
+             name,
+             tag_reports[index].uncorrectable,
+             tag_reports[index].addr
+             ));
+      end
+    end
+    if (tag_reports.size() == 2 && tag_reports[0].addr == tag_reports[1].addr) begin
+      fail($sformatf("%s: both reports name %h", name, tag_reports[0].addr));
+    end
+    $display("journal: %s gave %0d corrected tag reports", name, tag_reports.size());
+
+    // Both tags hold their fields again and both words drain clean
+    check_tag(validated_slot, validated_word, 4'b1111, name);
+    check_tag(closing_slot, closing_word, 4'b1111, name);
+    skip_ring_checks = 1'b0;
+    check_ring(1'b0);
+    error_seen = 1'b0;
+    drain_repaired(name);
+    expect_errors = 1'b0;
+    restart();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -2029,6 +2152,7 @@ module srr_journal_tb;
     held_free_cycles = 0;
     inject_bit = 0;
     repair_landed_seen = 1'b0;
+    collect_tag_reports = 1'b0;
     reset_model();
 
     repeat (3) @(negedge clk);
@@ -2067,6 +2191,7 @@ module srr_journal_tb;
     error_tests();
     empty_tests();
     close_window_tests();
+    rewrite_before_repair();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
              stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);
