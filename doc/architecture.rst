@@ -344,6 +344,18 @@ entry. A landing after the read has written new fields and check bits that the o
 decode must not overwrite, so the repair then writes nothing back and reports the outcome of its
 decode as usual (``a_repair_keeps_landed_fields`` in ``srr_journal_checker.sv``).
 
+Such a store can also land in a failing entry that the repair has not picked, because it is busy
+with a lower entry or its last outcome has not been taken. The landing writes correct fields and
+check bits, since the store decided before the VP, so the tag check clears and the entry would
+never be picked. The repair therefore notes a landing in any repair candidate other than the
+entry it holds or picks in that cycle, with the landed word address. When it is next idle with
+no outcome waiting, it loads the note into its outcome register as a corrected cause 7 instead of
+starting a new repair. While the note waits, the write stage requests no bank, so no second
+landing can overwrite it. The hold ends when the repair is next idle, after at most one repair
+and the report of its outcome, and it only delays the close of the epoch. ``a_rewrite_reported`` in ``srr_journal_checker.sv``
+checks that every landing over a failing tag of validated data is followed by a corrected report
+of its word.
+
 A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
 only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
 free per ring is pending. Because a repaired entry stays written, and validated or in the
@@ -645,6 +657,14 @@ core 0 in lockstep.
    * -
      - D+27
      - Restart of core 1 in lockstep
+
+A tag error of an open entry is reported in every cycle until the discard clears the entry. The
+journal applies the discard in the first abort cycle, D+2, so the last report arrives in D+3,
+while the context still aborts. A discard is held only while the ring's validate is pending, and
+the tag array reports no open error in such a ring, because every unvalidated entry then belongs
+to the closing epoch. The upset holds the VP off in D (busy decode) and D+1 (error report), so no
+close can start before the discard. ``a_open_tag_report_ends`` and
+``a_no_open_tag_report_behind_discard`` in ``srr_journal_checker.sv`` check both halves.
 
 In lockstep the abort lasts until the cores have been halted for three cycles. Core 0's last
 records and the parity inputs that go with them are still in the stagger line when the cores
@@ -971,10 +991,11 @@ Where the rules sit
      - ``srr_journal_inflight.sv``
    * - Tag check and the w/v cross-check against the pointers
      - ``srr_journal_tags.sv``, ``srr_journal_ring.sv``
-   * - Tag repair, with lookups, intake and frees held while it runs
+   * - Tag repair, with lookups, intake and frees held while it runs, and the report of a tag
+       that a landing store rewrote before its repair
      - ``srr_journal_repair.sv``, ``srr_journal.sv``, ``srr_drain.sv``, assertions
-       ``a_repair_keeps_allocation`` and ``a_repair_writes_own_allocation`` in
-       ``srr_journal_checker.sv``
+       ``a_repair_keeps_allocation``, ``a_repair_writes_own_allocation`` and
+       ``a_rewrite_reported`` in ``srr_journal_checker.sv``
    * - Bank arbitration
      - ``srr_journal_bank.sv``
    * - Lane priority, wait on older validated entries, memory read after the lookup, slot hold

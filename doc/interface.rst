@@ -899,9 +899,13 @@ data and check bits from the SRAM word. The tag's own check bits are not part of
 A store of the closing epoch can still land in an entry that is being repaired. If it lands
 before the repair reads the SRAM word, the repair decodes the landed word. If it lands later, its
 fields and check bits are kept, nothing is written back, and the outcome of the decode of the
-older word is reported as in the table below. If the repair is still busy with another entry, or
-its last outcome still waits to be reported, when such a store lands, the landing ends the error
-and nothing is logged for it.
+older word is reported as in the table below. If the repair is busy with another entry, or its
+last outcome still waits to be reported, when such a store lands, the repair does not read the
+entry. The landing has already written correct fields and check bits, because the store made its
+coalesce decision before the VP and so before the upset. The error is then reported as a
+corrected tag error with the entry's address, after the outcome that waits, and no store lands
+anywhere in the journal until it has been reported. It is logged and counted like the clean
+decode of the table below.
 
 .. list-table:: Tag repair outcome in a validated entry
    :header-rows: 1
@@ -918,6 +922,9 @@ and nothing is logged for it.
    * - Two field bits
      - Uncorrectable decode. The tag is left as it is, and cause 7 escalates with the address
        held in the tag flops.
+   * - Any, in a closing entry that a store rewrites while the repair works on another entry or
+       its last outcome waits
+     - No decode and no write-back. Cause 7 is logged as corrected with the entry's address.
 
 A flipped bit of the entry's SRAM word adds to the flipped field bits, so one flipped field bit
 together with one flipped SRAM bit also escalates.
@@ -931,9 +938,14 @@ one, and so does an error that starts the restore again (see `Recovery`_). An er
 the context aborts, from the cycle after the flag of its rollback until the restore begins, is
 not counted, because the abort already discards the epoch. A single upset that is reported in
 several cycles (a tag error of an open entry is reported until the discard) is therefore counted
-once. An error that would roll back or restart the restore when the count already equals
-RETRY_LIMIT escalates instead and is logged with cause 11. With RETRY_LIMIT at 0 every such error
-escalates.
+once. For a tag error of an open entry this holds because the journal applies the discard in the
+first cycle of the abort, so the last report of the entry comes in the second cycle of the abort,
+and an abort lasts at least two cycles. The journal holds a discard back only while an epoch close
+of the context waits for its stores to land, and no open entry exists then. Since the upset keeps
+the VP from being taken both in the cycle it is first checked and in the cycle it is flagged, the
+close cannot begin between the upset and the discard. An error that would roll back or restart the
+restore when the count already equals RETRY_LIMIT escalates instead and is logged with cause 11.
+With RETRY_LIMIT at 0 every such error escalates.
 
 An error that persists, such as a parity input held high, is flagged in every cycle and escalates
 on the (RETRY_LIMIT + 1)-th counted error. Its first flag starts the rollback, and ``abort``
@@ -1163,6 +1175,10 @@ Requests that meet
        its stores are still landing
      - Handled as an error in validated data (see `Journal errors at a VP`_). Nothing rolls
        back.
+   * - A store of the closing epoch that lands in an entry whose tag fails its check while the
+       repair works on another entry
+     - The landing rewrites the tag. The error is logged and counted as a corrected tag error
+       with the entry's address (see `Tag errors`_).
    * - A write to an RWC register outside the configuration window
      - PSLVERR. The register keeps its value.
    * - COMMAND.DRAIN during a rollback
