@@ -17,6 +17,8 @@ module srr_journal_repair
     input  logic            [    NumBanks-1:0][JournalRamWidth-1:0] ram_rdata_i,
     input  logic                                                    write_block_i,
     input  srr_slot_t                                               land_slot_i,
+    input  srr_word_addr_t                                          land_word_addr_i,
+    output logic                                                    land_hold_o,
     output logic                                                    write_valid_o,
     output srr_slot_t                                               write_slot_o,
     output srr_word_addr_t                                          write_word_addr_o,
@@ -34,6 +36,7 @@ module srr_journal_repair
 
   assign read_valid_o = '0;
   assign read_slot_o = '0;
+  assign land_hold_o = 1'b0;
   assign write_valid_o = 1'b0;
   assign write_slot_o = '0;
   assign write_word_addr_o = '0;
@@ -48,6 +51,7 @@ module srr_journal_repair
 
   logic unused_inputs;
   assign unused_inputs = ^{clk_i, rst_ni, mode_i, candidate_i, tags_i, read_grant_i, ram_rdata_i,
-                           write_block_i, land_slot_i, report_taken_i, selftest_i};
+                           write_block_i, land_slot_i, land_word_addr_i, report_taken_i,
+                           selftest_i};
 
 endmodule
