@@ -671,6 +671,7 @@ module srr_directed_tests;
   `include "srr_directed_device.svh"
   `include "srr_directed_upsets.svh"
   `include "srr_directed_review.svh"
+  `include "srr_directed_discard.svh"
 
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
@@ -802,6 +803,10 @@ module srr_directed_tests;
       "tag_repair_fail":
       fork
         test_tag_repair_fail();
+      join
+      "tag_rewrite_close":
+      fork
+        test_tag_rewrite_close();
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase
