@@ -894,18 +894,18 @@ report of its own.
 
 A tag error in validated data, that is, in a validated entry or in an entry of the closing epoch
 (see `Journal errors at a VP`_), starts the tag repair. The repair decodes the entry with the
-(75,67) journal code, taking the word address, mask and device flag from the tag flops and the
-data and check bits from the SRAM word. The tag's own check bits are not part of that code word.
-A store of the closing epoch can still land in an entry that is being repaired. If it lands
-before the repair reads the SRAM word, the repair decodes the landed word. If it lands later, its
-fields and check bits are kept, nothing is written back, and the outcome of the decode of the
-older word is reported as in the table below. If the repair is busy with another entry, or its
-last outcome still waits to be reported, when such a store lands, the repair does not read the
-entry. The landing has already written correct fields and check bits, because the store made its
-coalesce decision before the VP and so before the upset. The error is then reported as a
-corrected tag error with the entry's address, after the outcome that waits, and no store lands
-anywhere in the journal until it has been reported. It is logged and counted like the clean
-decode of the table below.
+(75,67) journal code, taking the word address, mask and device flag from the tag flops and the data
+and check bits from the SRAM word. The tag's own check bits are not part of that code word. A store
+of the closing epoch can still land in an entry that is being repaired. If it lands before the
+repair reads the SRAM word, the repair decodes the landed word. If it lands later, its fields and
+check bits are kept, nothing is written back, and the outcome of the decode of the older word is
+reported as in the table below. If the repair is busy with another entry, or its last outcome still
+waits to be reported, when such a store lands, the repair does not read the entry. The landing has
+already written correct fields and check bits, because the store made its coalesce decision before
+the VP and so before the upset. The error is then reported as a corrected tag error with the entry's
+address, after the outcome that waits, and it is logged and counted like the clean decode of the
+table below. From that landing until the outcome that waits has been reported, no other store lands
+in the journal.
 
 .. list-table:: Tag repair outcome in a validated entry
    :header-rows: 1
