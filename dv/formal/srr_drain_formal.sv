@@ -11,6 +11,7 @@ module srr_drain_formal
     input logic                                      clk_i,
     input logic                                      rst_ni,
     input srr_mode_e                                 mode_i,
+    input srr_slot_t         [ NumContexts-1:0]      head_start_i,
     input logic              [ NumContexts-1:0]      validate_i,
     input logic              [ NumContexts-1:0][2:0] validate_count_i,
     input srr_journal_info_t [JournalDepth-1:0]      entry_i,
@@ -94,6 +95,7 @@ module srr_drain_formal
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .mode_i           (mode_i),
+      .head_start_i     (head_start_i),
       .validate_i       (validate_i),
       .validate_count_i (validate_count_i),
       .entry_i          (entry),
@@ -284,19 +286,53 @@ module srr_drain_formal
     end
   end
 
+  // Lengths of the answered bursts of each ring, oldest first, until their free
+  logic [NumContexts-1:0][QueueDepth-1:0][LengthWidth-1:0] answered_q;
+  logic [NumContexts-1:0][QueueIndexWidth-1:0] answered_read_q;
+  logic [NumContexts-1:0][QueueCountWidth-1:0] answered_count_q;
+
+  for (genvar ring = 0; ring < NumContexts; ring++) begin : g_answered
+    logic answered_push;
+
+    assign answered_push = b_take && response_head.ring == 1'(ring);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        answered_q[ring] <= '0;
+        answered_read_q[ring] <= '0;
+        answered_count_q[ring] <= '0;
+      end else begin
+        if (answered_push) begin
+          answered_q[ring][answered_read_q[ring]+QueueIndexWidth'(answered_count_q[ring])] <=
+              response_head.length;
+        end
+        if (free_valid[ring]) begin
+          answered_read_q[ring] <= answered_read_q[ring] + QueueIndexWidth'(1);
+        end
+        answered_count_q[ring] <= answered_count_q[ring] + QueueCountWidth'(answered_push) -
+            QueueCountWidth'(free_valid[ring]);
+      end
+    end
+  end
+
   // Keep to what the journal and memory promise
 `ifdef FORMAL
-  logic       b_held_q;
-  logic [1:0] b_resp_q;
+  logic                        b_held_q;
+  logic      [            1:0] b_resp_q;
+  srr_slot_t [NumContexts-1:0] head_start_q;
 
   always_ff @(posedge clk_i) begin
     b_held_q <= b_valid_i && !b_ready;
     b_resp_q <= b_resp_i;
+    head_start_q <= head_start_i;
   end
 
   always_comb begin
     // The mode changes only with the journal empty, so each task proves one mode
     assume (mode_i == Mode);
+
+    // The rings start anywhere, and the start changes only in reset
+    assume (!rst_ni || head_start_i == head_start_q);
 
     // A VP validates the landed entries of its ring, which fit in the ring
     for (int ring = 0; ring < int'(NumContexts); ring++) begin
@@ -349,6 +385,11 @@ module srr_drain_formal
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
     `SRR_PROVE(drain_free_acknowledged, clk_i, rst_ni && free_valid[ring],
                free_count[ring] != '0 && OccupancyWidth'(free_count[ring]) <= acknowledged_q[ring])
+    `SRR_PROVE(
+        drain_free_answered, clk_i, rst_ni && free_valid[ring],
+        answered_count_q[ring] != '0 && free_count[ring] == answered_q[ring][answered_read_q[ring]])
+    `SRR_PROVE(drain_answered_bounded, clk_i, rst_ni,
+               answered_count_q[ring] <= QueueCountWidth'(QueueDepth))
     `SRR_PROVE(drain_counts_ordered, clk_i, rst_ni,
                acknowledged_q[ring] <= sent_q[ring] && sent_q[ring] <= rings[ring].validated_count)
   end
@@ -365,6 +406,9 @@ module srr_drain_formal
   end
 
   `SRR_REACH(drain_first_write, clk_i, rst_ni, w_take)
+  `SRR_REACH(
+      drain_wrapped_beat, clk_i, rst_ni,
+      w_take && OccupancyWidth'(rings[beat_ring].head) + sent_q[beat_ring] > OccupancyWidth'(position_mask[beat_ring]))
   `SRR_REACH(drain_burst, clk_i, rst_ni, w_take && beat_last && beat_q != '0)
   `SRR_REACH(drain_two_in_order, clk_i, rst_ni,
              w_take && beat_last && beat_q == '0 && sent_q[beat_ring] != '0)

@@ -9,6 +9,7 @@ module srr_drain_journal_model
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
     input  srr_mode_e                                           mode_i,
+    input  srr_slot_t         [ NumContexts-1:0]                head_start_i,
     input  logic              [ NumContexts-1:0]                validate_i,
     input  logic              [ NumContexts-1:0][          2:0] validate_count_i,
     input  srr_journal_info_t [JournalDepth-1:0]                entry_i,
@@ -34,6 +35,7 @@ module srr_drain_journal_model
 
   srr_journal_info_t [JournalDepth-1:0]                     entry_q;
   srr_slot_t         [ NumContexts-1:0]                     head_q;
+  srr_slot_t         [ NumContexts-1:0]                     head;
   logic              [ NumContexts-1:0][OccupancyWidth-1:0] validated_count_q;
   logic              [ NumContexts-1:0][ SequenceWidth-1:0] sequence_q;
   srr_slot_t                                                position_mask;
@@ -54,7 +56,7 @@ module srr_drain_journal_model
     assign slot_ring[slot] = (mode_i == MODE_SPLIT) ? 1'(slot % NumBanks) : 1'b0;
     assign slot_position[slot] = (mode_i == MODE_SPLIT) ? SlotWidth'(slot / NumBanks) :
         SlotWidth'(slot);
-    assign slot_offset[slot] = (slot_position[slot] - head_q[slot_ring[slot]]) & position_mask;
+    assign slot_offset[slot] = (slot_position[slot] - head[slot_ring[slot]]) & position_mask;
     assign validated_o[slot] =
         OccupancyWidth'(slot_offset[slot]) < validated_count_q[slot_ring[slot]];
     assign slot_new[slot] = validate_i[slot_ring[slot]] && !validated_o[slot] &&
@@ -87,8 +89,11 @@ module srr_drain_journal_model
         };
   end
 
-  // Advance the rings by validates and frees
+  // Advance the rings by validates and frees. Each ring starts at its own position, so that a
+  // short trace already reaches the end of the ring.
   for (genvar ring = 0; ring < NumContexts; ring++) begin : g_ring
+    assign head[ring] = (head_q[ring] + head_start_i[ring]) & position_mask;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_q[ring] <= '0;
@@ -107,9 +112,9 @@ module srr_drain_journal_model
     end
 
     assign rings_o[ring] = '{
-            head: head_q[ring],
-            start: (head_q[ring] + SlotWidth'(validated_count_q[ring])) & position_mask,
-            tail: (head_q[ring] + SlotWidth'(validated_count_q[ring])) & position_mask,
+            head: head[ring],
+            start: (head[ring] + SlotWidth'(validated_count_q[ring])) & position_mask,
+            tail: (head[ring] + SlotWidth'(validated_count_q[ring])) & position_mask,
             count: validated_count_q[ring],
             validated_count: validated_count_q[ring]
         };

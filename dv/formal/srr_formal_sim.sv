@@ -30,6 +30,7 @@ module srr_formal_sim;
   logic                          ring_validate;
   logic                          ring_discard;
   srr_mode_e                     drain_mode;
+  srr_slot_t         [ 1:0]      drain_head_start;
   logic              [ 1:0]      drain_validate;
   logic              [ 1:0][2:0] drain_validate_count;
   srr_journal_info_t [ 3:0]      drain_entry;
@@ -96,6 +97,7 @@ module srr_formal_sim;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .mode_i          (drain_mode),
+      .head_start_i    (drain_head_start),
       .validate_i      (drain_validate),
       .validate_count_i(drain_validate_count),
       .entry_i         (drain_entry),
@@ -132,12 +134,13 @@ module srr_formal_sim;
     ring_validate = $urandom % 10 == 0 && int'(u_ring.flight_q) == int'(ring_land);
   endtask
 
-  // Draw journal and memory events at the drain as its proof assumes. The mode changes only in
-  // reset, and B stays as it was while the drain holds it off.
+  // Draw journal and memory events at the drain as its proof assumes. The mode and the ring start
+  // change only in reset, and B stays as it was while the drain holds it off.
   task automatic draw_drain();
     int unsigned room;
     if (!rst_n) begin
       drain_mode = srr_mode_e'($urandom % 2);
+      drain_head_start = {SlotWidth'($urandom % 4), SlotWidth'($urandom % 4)};
     end
     for (int ring = 0; ring < 2; ring++) begin
       room = (drain_mode == MODE_SPLIT ? 2 : 4) - int'(u_drain.rings[ring].validated_count);
