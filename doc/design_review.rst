@@ -831,9 +831,9 @@ The results in the table come from these runs.
        pending-store queue, the ring counters and the recovery bound (abc pdr, unbounded), word
        ownership in the journal (smtbmc, bounded at 13 cycles per mode and at 16 cycles for a
        wrapped split ring with one store port) and drain order against a model of the journal
-       (btormc, bounded at 13 cycles per mode). The five cover tasks reach every cover within
-       their depth. The concurrent SVA forms of the queue, ring and drain proofs pass on random
-       stimulus in Verilator.
+       (btormc, bounded at 13 cycles in lockstep and 14 in split mode). The five cover tasks
+       reach every cover within their depth. The concurrent SVA forms of the queue, ring and
+       drain proofs pass on random stimulus in Verilator.
    * - ``make coverage``
      - 97.7% of the RTL lines (2,744 of 2,809) and 96.3% of its branches (1,929 of 2,003),
        merged from the top-level runs. Every cover point of the test plan is hit: an error in

@@ -414,6 +414,7 @@ module srr_drain_formal
              w_take && beat_last && beat_q == '0 && sent_q[beat_ring] != '0)
   `SRR_REACH(drain_device_write, clk_i, rst_ni, w_take && burst.device)
   `SRR_REACH(drain_slave_error_freed, clk_i, rst_ni, error_freed_q && free_valid != '0)
+  `SRR_REACH(drain_burst_freed, clk_i, rst_ni, free_valid[0] && free_count[0] > 3'd1)
   `SRR_REACH(drain_ring_empty, clk_i, rst_ni,
              free_valid[0] && rings[0].validated_count == OccupancyWidth'(free_count[0]))
   `SRR_REACH(drain_free_held, clk_i, rst_ni, free_hold[0] && u_drain.free_valid_q[0])

@@ -23,7 +23,8 @@ cover: mode cover
 journal_lockstep: depth 13
 journal_split: depth 13
 journal_wrap: depth 16
-drain: depth 13
+drain_lockstep: depth 13
+drain_split: depth 14
 
 [engines]
 unbounded: abc pdr

@@ -185,7 +185,7 @@ the other proofs are concurrent assertions in the bound checkers listed below.
 | `ring` | Claim accounting and pointers | `srr_journal_ring`, 8 entries | abc pdr | unbounded | 125 s | passes |
 | `journal_lockstep`, `journal_split` | At most one owner per word and ring: an open entry, or a store that has decided to allocate and is in the select, read, merge or write stage | `srr_journal` with its tags, ring, in-flight table and banks, 4 entries, two word addresses, one mode per task | smtbmc (boolector) | 13 cycles | 32 s, 216 s | passes |
 | `journal_wrap` | The same, on a ring that wraps onto slots freed by the drain | As `journal_split`, with core 1 silent and stores only | smtbmc (boolector) | 16 cycles | 182 s | passes |
-| `drain_lockstep`, `drain_split` | Every beat that memory takes is the next validated entry of its ring, with its address, strobes and data, so each entry drains once and in ring order. A burst keeps to one ring and one page, WLAST ends it, and its beats follow its AW. A device entry is a single beat, alone in flight. The drain reads only validated entries of the bank's own slots and frees only entries whose B has arrived, whatever the response, so an entry leaves the ring only after it has been written | `srr_drain` with a model of the journal at its interface, 4 entries, one mode per task, a memory that answers B at any time with OKAY, SLVERR or DECERR | btormc | 13 cycles | 50 s, 65 s | passes |
+| `drain_lockstep`, `drain_split` | Every beat that memory takes is the next validated entry of its ring, with its address, strobes and data, so each entry drains once and in ring order. A burst keeps to one ring and one page, WLAST ends it, and its beats follow its AW. A device entry is a single beat, alone in flight. The drain reads only validated entries of the bank's own slots. Each free returns exactly the entries of the oldest answered write of its ring, whatever the response, so an entry leaves the ring only after it has been written | `srr_drain` with a model of the journal at its interface, 4 entries, rings that start at any position, one mode per task, a memory that answers B at any time with OKAY, SLVERR or DECERR | btormc | 13 cycles (lockstep), 14 (split) | 130 s, 302 s | passes |
 | `recovery` | The last core of a context restarts within 48 cycles of the error flag, taken as the cycle before the report reaches the sequencer, or of the latest error that restarts the restore | `srr_sequencer` and `srr_checkpoint` with its restore streamers | abc pdr | unbounded | 51 s | passes |
 
 The CPU times come from one `make -j2 formal` on an 8-core machine that ran about twenty other
@@ -194,6 +194,12 @@ cover tasks of the other bounded proofs (21 s, 25 s, 19 s and 18 s) and `formal-
 21 s of CPU time and 15 min 36 s of wall time. `journal_wrap` was added after it and measured
 with `make formal-journal_wrap` and `make formal-journal_wrap_cover` (182 s and 26 s), so all of
 `make formal` comes to about 16 minutes of CPU time on that machine.
+
+The drain rows come from a later `make formal JOBS=2` on the same machine at a load average of
+about 34, after the drain harness gained the ring start and the free check and the split task
+its fourteenth cycle. Every task and cover passed. That run took 22 min 20 s of CPU time for the
+proofs and covers and 28 min 23 s of wall time, and the other tasks took up to 1.7 times their
+figures above (`journal_wrap` 308 s, `ring` 112 s, `recovery` 101 s).
 
 Each bounded task has a cover task of the same name with `_cover` added. Cycle 0 is the reset
 cycle.
@@ -209,11 +215,13 @@ cycle.
 | `drain_lockstep_cover`, `drain_split_cover` | Memory takes a beat (`drain_first_write`) | 9, 9 |
 | | Memory takes the beat of a device entry (`drain_device_write`) | 9, 9 |
 | | Memory takes a beat of the second ring (`drain_second_ring`, split only) | 9 |
+| | Memory takes a beat from a ring position past the end of the ring (`drain_wrapped_beat`) | 10, 10 |
 | | A second entry of a ring is written while the first still waits for its free (`drain_two_in_order`) | 10, 10 |
 | | A burst of two or more beats ends (`drain_burst`) | 10, 11 |
 | | The journal holds a free back (`drain_free_held`) | 11, 11 |
 | | Entries are freed after an SLVERR or DECERR answer (`drain_slave_error_freed`) | 11, 11 |
 | | A free empties ring 0 (`drain_ring_empty`) | 11, 11 |
+| | A free returns the entries of a burst (`drain_burst_freed`) | 12, 13 |
 
 The inputs are free, apart from what the specification promises of them:
 
@@ -222,16 +230,18 @@ The inputs are free, apart from what the specification promises of them:
   squash lasts until the restart). In lockstep core 1 is silent. A word is a device word or not
   for the whole trace, and so is the mode, because both change only with the journal empty.
 - A VP needs every store of the context decided and no open decode, and never meets a discard.
-- The journal model of the drain proof validates any number of entries of a ring at a time, up
-  to the ring's size, with free address, strobes and device bit. It holds a validated entry
-  unchanged until the drain frees it, answers a granted read two cycles later as a bank does,
-  and grants reads and holds frees at any time. The low four data bits of an entry name its
-  ring and its place in the ring, so every beat matches exactly one entry. In the proof every
-  other data bit is zero and only the low 11 address bits are free, which already reach across
-  a page, because no decision of the drain reads the data. Yosys then removes the flops that can
-  only hold a constant, among them the upper bits of the beat buffers and the transaction table,
-  which have no reset and are read only after they are written. `make formal-sim` runs the same
-  harness with full data and addresses.
+- The journal model of the drain proof validates any number of entries of a ring at a time, up to
+  the ring's size, with free address, strobes and device bit. It holds a validated entry unchanged
+  until the drain frees it, answers a granted read two cycles later as a bank does, and grants
+  reads and holds frees at any time. Each ring starts at any position, which changes only in
+  reset, because the drain must work from wherever the journal's head stands. The journal itself
+  starts at position 0, which is one of these. The low four data bits of an entry name its ring
+  and its place in the ring, so every beat matches exactly one entry. In the proof every other
+  data bit is zero and only the low 11 address bits are free, which already reach across a page,
+  because no decision of the drain reads the data. Yosys then removes the flops that can only hold
+  a constant, among them the upper bits of the beat buffers and the transaction table, which have
+  no reset and are read only after they are written. `make formal-sim` runs the same harness with
+  full data and addresses.
 - Each core of the recovery proof halts at most two cycles after abort, at any time after halt,
   and runs again after its restart. No commit record or trap report of a core arrives while it
   is halted, which leaves out records still in the stagger line at the halt and so only removes
@@ -266,11 +276,21 @@ store, which leaves out the meetings of the two rings and of loads in the pipeli
 `journal_split` checks those to 13 cycles. In a lockstep ring of 4 entries the case is not
 reached by cycle 16.
 
-In the drain tasks every cover is reached by cycle 11, and a depth of 13 checks two cycles more.
-A beat from a ring position past the end of the ring needs a free first, which comes at cycle
-11, so the drain proofs do not reach it either. `make formal-sim` counts such beats and fails
-without them. abc pdr had not decided the drain proof, with both modes in one task, after 12
-minutes of wall time.
+Because the rings start at any position, a beat from a ring position past the end of the ring is
+reached at cycle 10 in both drain tasks. The free of a burst (`drain_burst_freed`) comes at cycle
+12 in lockstep and 13 in split mode, so the split task runs to a depth of 14 and the lockstep task
+to 13. At 13 cycles the split task passed a drain that freed one entry too few after a burst, which
+the lockstep task and the split task at 14 cycles reject (`drain_free_answered`). A slot that is
+used again after its free is not reached: a cover run of the split harness found none by cycle 15.
+`make formal-sim` counts wrapped beats and fails without them.
+
+The drain proofs are not unbounded. On the harness as it was before the rings could start at
+any position, abc pdr had not decided `drain_lockstep` after 1,000 s of its own time (frame 21)
+or `drain_split` after about 500 s (frame 17). k-induction (smtbmc `prove` with yices, depth
+24) fails its induction step on `drain_burst_in_page`, because from an unreachable start state a
+lane issues a burst across the end of a page. Closing the proof would need helper invariants
+that tie the harness queues to the transaction table, the beat buffers and the read and planning
+pipelines of both lanes, and these have not been written.
 
 The recovery proof also passes with a bound of 29 cycles and fails with 28, so within its
 environment no recovery takes more than 29 cycles from the flag to the last restart. `make
@@ -282,7 +302,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Checker | Bound to | Assertions | Run by |
 |---|---|---|---|
 | `srr_journal_owner_checker` | `srr_journal` | No store that will allocate meets an open entry of its word and ring, or another such store. Together with `a_one_open_per_word` at the landing this is the ownership rule of the proof. Entries whose tag code fails are left out, since an upset open tag rolls back | `make unit-journal`, top-level runs |
-| `srr_drain_order_checker` | `srr_drain` | Every W beat is the next validated entry of its ring (address and strobes equal to its tag, position below `start`), and a free returns only entries already sent | `make unit-drain`, top-level runs |
+| `srr_drain_order_checker` | `srr_drain` | Every W beat is the next validated entry of its ring (address and strobes equal to its tag, position below `start`). Every B answers a burst whose beats were all sent, and a free returns exactly the entries of the oldest answered burst of its ring, so no entry is freed before its B or by the B of another write | `make unit-drain`, top-level runs |
 | `srr_recovery_checker` | `srr_sequencer_context` | The last core restarts within 48 cycles of the flag, counted as in the proof | `make unit-sequencer`, top-level runs |
 
 ## Measured results
@@ -499,7 +519,7 @@ as KNOWN without failing.
 | Close window seen from the tag flops | limit | `landing_rollback` decides that a VP had closing stores still landing from the reference model's entries and the tag flops of the block (written and validated bits, read through `srr_upset_sites`), and the campaign classes an upset entry as closing from the VP event and those bits. Only the choice and the class of the case depend on them. Every expected value comes from the reference model and the memory model |
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
-| Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles, two beyond the last cover at cycle 11, and do not reach a beat from a ring position past the end of the ring. `make formal-sim` checks the same properties on such beats. abc pdr had not decided the proof after 12 minutes |
+| Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
 | Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. The journal's first floorplan failed global routing with congestion at its tag output pins, and its second floorplan had not reached detailed routing at the end of this work. `srr_sequencer` was still in detailed routing. The other units have not been run. On the shared machine pin access of the journal took 44 minutes on one thread, and the detailed router repeats it |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
