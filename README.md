@@ -302,7 +302,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Checker | Bound to | Assertions | Run by |
 |---|---|---|---|
 | `srr_journal_owner_checker` | `srr_journal` | No store that will allocate meets an open entry of its word and ring, or another such store. Together with `a_one_open_per_word` at the landing this is the ownership rule of the proof. Entries whose tag code fails are left out, since an upset open tag rolls back | `make unit-journal`, top-level runs |
-| `srr_drain_order_checker` | `srr_drain` | Every W beat is the next validated entry of its ring (address and strobes equal to its tag, position below `start`). Every B answers a burst whose beats were all sent, and a free returns exactly the entries of the oldest answered burst of its ring, so no entry is freed before its B or by the B of another write | `make unit-drain`, top-level runs |
+| `srr_drain_order_checker` | `srr_drain` | Every W beat is the next validated entry of its ring (address and strobes equal to its tag, position below `start`). Every B answers a burst whose beats have all been handed to the W channel, and a free returns exactly the entries of the oldest answered burst of its ring, so no entry is freed before its B or by the B of another write | `make unit-drain`, top-level runs |
 | `srr_recovery_checker` | `srr_sequencer_context` | The last core restarts within 48 cycles of the flag, counted as in the proof | `make unit-sequencer`, top-level runs |
 
 ## Measured results
