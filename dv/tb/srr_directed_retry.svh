@@ -203,9 +203,9 @@ endtask
 // A core's parity input held high. The rollback and every restart of its restore count once
 // each, errors flagged during the abort do not, and the error that finds the count at
 // RETRY_LIMIT escalates. The abort lasts until every core of the context has raised
-// core_halted_i, and the restore begins in the next cycle, so each error flagged from then on
-// up to the escalation flag is a restart. No core restarts, and no write issues after the
-// escalation flag.
+// core_halted_i, in lockstep until the cores have been halted for three cycles, and each error
+// flagged from the first cycle of the restore up to the escalation flag is a restart. No core
+// restarts, and no write issues after the escalation flag.
 task automatic test_parity_stuck();
   srr_mode_e modes[4] = '{MODE_LOCKSTEP, MODE_LOCKSTEP, MODE_SPLIT, MODE_SPLIT};
   int cores[4] = '{0, 1, 1, 0};
@@ -219,6 +219,8 @@ task automatic test_parity_stuck();
     int unsigned counted;
     int unsigned restore_restarts_seen;
     longint unsigned acknowledge;
+    longint unsigned restore_begin;
+    longint unsigned abort_cycle;
     int unsigned early_writes;
     int core;
     int ctx;
@@ -309,12 +311,16 @@ task automatic test_parity_stuck();
     srr_tb_top.u_tests.read_register(RollbackParity, parity_rollbacks);
     rollbacks(all_rollbacks);
     acknowledge = 0;
+    abort_cycle = 0;
     acknowledge_list = "";
     beat_list = "";
     for (int index = 0; index < NumCores; index++) begin
       if (modes[variant] == MODE_LOCKSTEP || index == core) begin
         if (first_halted_cycle[index] > acknowledge) begin
           acknowledge = first_halted_cycle[index];
+        end
+        if (first_abort_cycle[index] > abort_cycle) begin
+          abort_cycle = first_abort_cycle[index];
         end
         acknowledge_list = {
           acknowledge_list,
@@ -339,7 +345,11 @@ task automatic test_parity_stuck();
                                acknowledge
                                ));
       if (acknowledge != 0 && flag > acknowledge) begin
-        restore_restarts_seen = int'(flag - acknowledge - 1);
+        restore_begin = acknowledge + ((modes[variant] == MODE_LOCKSTEP) ? 64'd3 : 64'd1);
+        if (restore_begin < abort_cycle + 2) begin
+          restore_begin = abort_cycle + 2;
+        end
+        restore_restarts_seen = (flag > restore_begin) ? int'(flag - restore_begin) : 0;
       end
     end
     counted = int'(all_rollbacks) + restore_restarts_seen + 1;
