@@ -261,3 +261,254 @@ task automatic test_tag_repair_fail();
     end_case(what, 0);
   end
 endtask
+
+// Lockstep: the valid bit of one core's record flipped past its parity check, so that only one
+// record of the compared pair is valid. The mismatch rolls back with cause 1, and ERR_ADDR holds
+// the PC of core 0's record, or of core 1's record when core 0 presents none (Error log section).
+task automatic test_commit_valid_mismatch();
+  int flipped_cores[2] = '{0, 1};
+  int unsigned caught;
+  string what;
+  what = "commit_valid_mismatch: sort, lockstep";
+  begin_case(what);
+  srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "sort", "", 256);
+  srr_tb_top.boot();
+  srr_tb_top.wait_cycles(800);
+  caught = 0;
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    srr_commit_t mask;
+    srr_commit_t history[StaggerCycles+1];
+    srr_commit_t flipped;
+    srr_commit_t partner;
+    logic [31:0] expected;
+    logic [31:0] info;
+    logic [31:0] address;
+    longint unsigned flip_cycle;
+    int unsigned parity_before[NumCores];
+    int unsigned waited;
+    int core;
+    bit found;
+    bit restarted;
+    string step;
+    core = flipped_cores[attempt];
+    step = $sformatf("%s, valid bit of core%0d's record cleared", what, core);
+    clear_error_log();
+    parity_before[0] = srr_tb_top.u_core0.parity_raised;
+    parity_before[1] = srr_tb_top.u_core1.parity_raised;
+
+    // Wait until both cores run, keeping core 0's last records
+    history = '{default: '0};
+    waited = 0;
+    while ((waited <= StaggerCycles || srr_tb_top.core_halted != 2'b00 ||
+            srr_tb_top.dut_core_restore[0].abort || srr_tb_top.dut_core_restore[0].halt) &&
+           waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+      for (int index = StaggerCycles; index > 0; index--) begin
+        history[index] = history[index-1];
+      end
+      history[0] = srr_tb_top.dut_core_commit[0];
+    end
+
+    // Clear the valid bit of the next record of the chosen core
+    mask = '0;
+    mask.valid = 1'b1;
+    if (core == 0) begin
+      srr_tb_top.u_core0.flip_commit_output(mask);
+    end else begin
+      srr_tb_top.u_core1.flip_commit_output(mask);
+    end
+
+    // Find the dropped record and the record of the other core in its pair
+    found = 1'b0;
+    waited = 0;
+    flip_cycle = 0;
+    while (!found && waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+      for (int index = StaggerCycles; index > 0; index--) begin
+        history[index] = history[index-1];
+      end
+      history[0] = srr_tb_top.dut_core_commit[0];
+      if (core == 0 &&
+          srr_tb_top.u_core0.flip_commit_done == srr_tb_top.u_core0.flip_commit_requests) begin
+        found = 1'b1;
+        flipped = srr_tb_top.dut_core_commit[0];
+        flip_cycle = srr_tb_top.cycle;
+      end
+      if (core == 1 &&
+          srr_tb_top.u_core1.flip_commit_done == srr_tb_top.u_core1.flip_commit_requests) begin
+        found = 1'b1;
+        flipped = srr_tb_top.dut_core_commit[1];
+        partner = history[StaggerCycles];
+        flip_cycle = srr_tb_top.cycle;
+      end
+    end
+    srr_tb_top.u_tests.check(found && !flipped.valid, {step, ": no dropped record seen"});
+    if (!found) begin
+      break;
+    end
+
+    // Core 1 presents core 0's dropped instruction two cycles later
+    if (core == 0) begin
+      srr_tb_top.wait_cycles(StaggerCycles);
+      partner  = srr_tb_top.dut_core_commit[1];
+      expected = partner.pc;
+      srr_tb_top.u_tests.check(partner.valid && partner.pc == flipped.pc, $sformatf(
+                               "%s: core 1's record of the pair at pc %08x, valid %0d, expected pc %08x",
+                               step,
+                               partner.pc,
+                               partner.valid,
+                               flipped.pc
+                               ));
+      add_flag(0, flip_cycle + 1 + 64'(StaggerCycles));
+    end else begin
+      expected = partner.pc;
+      srr_tb_top.u_tests.check(partner.valid && partner.pc == flipped.pc, $sformatf(
+                               "%s: core 0's record of the pair at pc %08x, valid %0d, expected pc %08x",
+                               step,
+                               partner.pc,
+                               partner.valid,
+                               flipped.pc
+                               ));
+      add_flag(0, flip_cycle + 1);
+    end
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: record of pc %08x dropped in cycle %0d, expected ERR_ADDR %08x",
+                            step,
+                            flipped.pc,
+                            flip_cycle,
+                            expected
+                            ));
+
+    // Expect a rollback with cause 1 and the PC of the valid record
+    wait_restart(0, 300, restarted);
+    srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {
+                             step, ": no rollback after the commit mismatch"});
+    srr_tb_top.u_tests.check(
+        srr_tb_top.u_core0.parity_raised == parity_before[0] &&
+            srr_tb_top.u_core1.parity_raised == parity_before[1],
+        {step, ": a parity input rose with the flip"});
+    srr_tb_top.u_tests.read_register(RegErrInfo, info);
+    srr_tb_top.u_tests.read_register(RegErrAddr, address);
+    srr_tb_top.u_tests.check(
+        (info & ErrInfoValid) != 0 && info[3:0] == CommitMismatchCause[3:0] &&
+            (info & (ErrInfoContext | ErrInfoValidated | ErrInfoUncorrectable)) == 0,
+        $sformatf(
+        "%s: ERR_INFO %08x, expected cause %0d of context 0 in open state",
+        step,
+        info,
+        CommitMismatchCause
+        ));
+    srr_tb_top.u_tests.check(address == expected, $sformatf(
+                             "%s: ERR_ADDR %08x, expected %08x", step, address, expected));
+    if (restarted) begin
+      caught++;
+    end
+    srr_tb_top.wait_cycles(600);
+  end
+  srr_tb_top.u_tests.check(caught == 2, $sformatf("%s: %0d of 2 flips rolled back", what, caught));
+  srr_tb_top.u_tests.finish_program();
+  end_case(what, caught);
+endtask
+
+// Lockstep, RETRY_LIMIT 1: core 1's parity input starts a rollback, and core 0's parity input is
+// raised once, 3, 4 or 5 cycles after the first flag when its stagger delay is counted. The abort
+// lasts at least two cycles and until both cores have been halted for three cycles, and an error
+// flagged inside it is not counted (Retry limit section). The first two cases must restart the
+// cores with no escalation. In the third the second flag falls in the first restore cycle, where
+// it restarts the restore and escalates.
+task automatic test_abort_stagger_parity();
+  int unsigned offsets[3] = '{3, 4, 5};
+  string what;
+  what = "abort_stagger_parity: sort, lockstep, RETRY_LIMIT 1";
+  begin_case(what);
+  srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "sort", "", 256);
+  srr_tb_top.reg_write(RegRetryLimit, 32'd1);
+  srr_tb_top.boot();
+  srr_tb_top.wait_cycles(800);
+  for (int variant = 0; variant < 3; variant++) begin
+    longint unsigned first_flag;
+    longint unsigned second_flag;
+    longint unsigned halted_cycle;
+    longint unsigned abort_end;
+    logic [31:0] rollbacks_before;
+    logic [31:0] rollbacks_after;
+    logic [31:0] info;
+    int unsigned waited;
+    bit within_abort;
+    bit restarted;
+    bit seen;
+    string step;
+    step   = $sformatf("%s, core 0's flag %0d cycles after the first", what, offsets[variant]);
+
+    // Wait until both cores run
+    waited = 0;
+    while ((waited < 4 || srr_tb_top.core_halted != 2'b00 ||
+            srr_tb_top.dut_core_restore[0].abort || srr_tb_top.dut_core_restore[0].halt) &&
+           waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+    end
+    clear_error_log();
+    rollbacks(rollbacks_before);
+    @(negedge srr_tb_top.clk);
+
+    // Raise core 1's parity now and core 0's so that its flag lands at the chosen offset, and note
+    // the first cycle in which both cores are halted
+    parity_now(1, first_flag);
+    second_flag  = 0;
+    halted_cycle = 0;
+    for (int index = 0; index < 12; index++) begin
+      if (index == int'(offsets[variant]) - 2) begin
+        parity_now(0, second_flag);
+      end
+      @(negedge srr_tb_top.clk);
+      if (halted_cycle == 0 && srr_tb_top.core_halted == 2'b11) begin
+        halted_cycle = srr_tb_top.cycle;
+      end
+    end
+    srr_tb_top.u_tests.check(second_flag == first_flag + 64'(offsets[variant]), $sformatf(
+                             "%s: flags in cycles %0d and %0d", step, first_flag, second_flag));
+    abort_end = (halted_cycle + 2 > first_flag + 2) ? halted_cycle + 2 : first_flag + 2;
+    within_abort = second_flag <= abort_end;
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: first flag in cycle %0d, cores halted from %0d, abort ends in %0d, second flag in %0d (%s the abort)",
+                            step,
+                            first_flag,
+                            halted_cycle,
+                            abort_end,
+                            second_flag,
+                            within_abort ? "inside" : "after"
+                            ));
+    srr_tb_top.u_tests.check(halted_cycle != 0, {step, ": the cores never halted"});
+
+    // Expect a restart for an error inside the abort, and an escalation otherwise
+    wait_restart(0, 300, restarted);
+    rollbacks(rollbacks_after);
+    if (within_abort) begin
+      srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {
+                               step, ": escalated, expected the second error inside the abort"});
+      srr_tb_top.u_tests.check(
+          rollbacks_after - rollbacks_before == 1, $sformatf(
+          "%s: %0d rollbacks counted, expected 1", step, rollbacks_after - rollbacks_before));
+      srr_tb_top.u_tests.read_register(RegErrInfo, info);
+      srr_tb_top.u_tests.check((info & ErrInfoValid) != 0 && info[3:0] == ParityCause[3:0],
+                               $sformatf(
+                               "%s: ERR_INFO %08x, expected cause %0d", step, info, ParityCause));
+
+      // Wait for a VP, which starts a new retry count
+      wait_vp(0, 5000, seen);
+      srr_tb_top.u_tests.check(seen, {step, ": no VP after the restart"});
+      srr_tb_top.wait_cycles(50);
+    end else begin
+      srr_tb_top.u_tests.check(!restarted && srr_tb_top.reset_request, {
+                               step, ": no escalation, expected the second error to be counted"});
+      flag_queue[0].delete();
+    end
+  end
+  if (srr_tb_top.reset_request) begin
+    srr_tb_top.reset();
+  end
+  end_case(what, 2);
+endtask

@@ -803,6 +803,14 @@ module srr_directed_tests;
       fork
         test_tag_repair_fail();
       join
+      "commit_valid_mismatch":
+      fork
+        test_commit_valid_mismatch();
+      join
+      "abort_stagger_parity":
+      fork
+        test_abort_stagger_parity();
+      join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase
     srr_tb_top.u_model.report();
