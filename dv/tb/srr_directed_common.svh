@@ -460,7 +460,7 @@ function automatic bit has_test(input string name);
           "reset_first_cycle", "containment_ecc", "tag_repair_top", "tag_open_vp",
           "tag_open_land", "system_abort_escalate",
           "close_window_error", "parity_drain_wait", "tag_repair_fail", "commit_valid_mismatch",
-          "abort_stagger_parity":
+          "abort_stagger_parity", "abort_log_first":
     return 1'b1;
     default: return 1'b0;
   endcase

@@ -512,3 +512,123 @@ task automatic test_abort_stagger_parity();
   end
   end_case(what, 2);
 endtask
+
+// Lockstep: core 1's record flipped past its parity check gives a commit mismatch, and a parity
+// input is flagged a few cycles later while the context aborts. The log must keep the first error
+// reported since it was cleared, the mismatch with the PC of core 0's record (Error log section).
+// The parity flags fall 1 cycle after the first (core 1), 3 cycles after it (core 0's record still
+// in the stagger line) and in the last cycle of the abort (core 0, 4 cycles after it).
+task automatic test_abort_log_first();
+  int parity_cores[3] = '{1, 0, 0};
+  int unsigned offsets[3] = '{1, 3, 4};
+  string what;
+  what = "abort_log_first: sort, lockstep";
+  begin_case(what);
+  srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "sort", "", 256);
+  srr_tb_top.boot();
+  srr_tb_top.wait_cycles(800);
+  for (int variant = 0; variant < 3; variant++) begin
+    srr_commit_t mask;
+    srr_commit_t history[StaggerCycles+1];
+    srr_commit_t flipped;
+    srr_commit_t leading;
+    longint unsigned first_flag;
+    longint unsigned second_flag;
+    logic [31:0] info;
+    logic [31:0] address;
+    int unsigned waited;
+    bit found;
+    bit restarted;
+    string step;
+    step = $sformatf(
+        "%s, parity of core%0d flagged %0d cycles after the mismatch",
+        what,
+        parity_cores[variant],
+        offsets[variant]
+    );
+    clear_error_log();
+
+    // Wait until both cores run, keeping core 0's last records
+    history = '{default: '0};
+    waited  = 0;
+    while ((waited <= StaggerCycles || srr_tb_top.core_halted != 2'b00 ||
+            srr_tb_top.dut_core_restore[0].abort || srr_tb_top.dut_core_restore[0].halt) &&
+           waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+      for (int index = StaggerCycles; index > 0; index--) begin
+        history[index] = history[index-1];
+      end
+      history[0] = srr_tb_top.dut_core_commit[0];
+    end
+
+    // Flip core 1's next record past its parity check
+    mask = '0;
+    mask.rd_value = 32'h0001_0000;
+    srr_tb_top.u_core1.flip_commit_output(mask);
+    found  = 1'b0;
+    waited = 0;
+    while (!found && waited < 2000) begin
+      @(negedge srr_tb_top.clk);
+      waited++;
+      for (int index = StaggerCycles; index > 0; index--) begin
+        history[index] = history[index-1];
+      end
+      history[0] = srr_tb_top.dut_core_commit[0];
+      if (srr_tb_top.u_core1.flip_commit_done == srr_tb_top.u_core1.flip_commit_requests) begin
+        found   = 1'b1;
+        flipped = srr_tb_top.dut_core_commit[1];
+        leading = history[StaggerCycles];
+      end
+    end
+    srr_tb_top.u_tests.check(found && flipped.valid && leading.valid, {
+                             step, ": no flipped record with a valid record of core 0 ahead"});
+    if (!found) begin
+      break;
+    end
+    first_flag = srr_tb_top.cycle + 1;
+    add_flag(0, first_flag);
+
+    // Raise the parity input so that its flag lands at the chosen offset
+    while (srr_tb_top.cycle + 1 + 64'(parity_delay(
+        parity_cores[variant]
+    )) < first_flag + 64'(offsets[variant])) begin
+      @(negedge srr_tb_top.clk);
+    end
+    parity_now(parity_cores[variant], second_flag);
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: mismatch of pc %08x flagged in cycle %0d, parity flagged in cycle %0d",
+                            step,
+                            leading.pc,
+                            first_flag,
+                            second_flag
+                            ));
+    srr_tb_top.u_tests.check(second_flag == first_flag + 64'(offsets[variant]), $sformatf(
+                             "%s: parity flag in cycle %0d, expected %0d",
+                             step,
+                             second_flag,
+                             first_flag + 64'(offsets[variant])
+                             ));
+
+    // Expect one rollback, and the mismatch in the log
+    wait_restart(0, 300, restarted);
+    srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {
+                             step, ": no rollback after the commit mismatch"});
+    srr_tb_top.u_tests.read_register(RegErrInfo, info);
+    srr_tb_top.u_tests.read_register(RegErrAddr, address);
+    srr_tb_top.u_tests.check(
+        (info & ErrInfoValid) != 0 && info[3:0] == CommitMismatchCause[3:0] &&
+            address == leading.pc,
+        $sformatf(
+        "%s: ERR_INFO %08x and ERR_ADDR %08x, expected cause %0d and %08x",
+        step,
+        info,
+        address,
+        CommitMismatchCause,
+        leading.pc
+        ));
+    srr_tb_top.wait_cycles(600);
+  end
+  srr_tb_top.u_tests.finish_program();
+  end_case(what, 3);
+endtask

@@ -811,6 +811,10 @@ module srr_directed_tests;
       fork
         test_abort_stagger_parity();
       join
+      "abort_log_first":
+      fork
+        test_abort_log_first();
+      join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase
     srr_tb_top.u_model.report();
