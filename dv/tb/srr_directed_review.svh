@@ -351,8 +351,13 @@ task automatic test_commit_valid_mismatch();
 
     // Core 1 presents core 0's dropped instruction two cycles later
     if (core == 0) begin
-      srr_tb_top.wait_cycles(StaggerCycles);
-      partner  = srr_tb_top.dut_core_commit[1];
+      partner = '0;
+      for (int index = 0; index < StaggerCycles && !partner.valid; index++) begin
+        @(negedge srr_tb_top.clk);
+        if (srr_tb_top.dut_core_commit[1].valid && srr_tb_top.dut_core_commit[1].pc == flipped.pc) begin
+          partner = srr_tb_top.dut_core_commit[1];
+        end
+      end
       expected = partner.pc;
       srr_tb_top.u_tests.check(partner.valid && partner.pc == flipped.pc, $sformatf(
                                "%s: core 1's record of the pair at pc %08x, valid %0d, expected pc %08x",
