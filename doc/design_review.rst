@@ -37,6 +37,19 @@ state of the context, and reports of both checkpoint files in one cycle. The ret
 flagged during an abort, which changed beside these fixes, was read only where the parity inputs
 meet it.
 
+Rows from R30 on come from a review of the changes made after that review: the lockstep abort
+that lasts until the cores have been halted for three cycles (R22), the PC of core 0's record in
+ERR_ADDR on a commit mismatch, the split of ``srr_journal.sv`` into ``srr_journal_insert.sv``,
+``srr_journal_status.sv`` and ``srr_journal_tag_reduce.sv`` and of the counters of
+``srr_apb_regs.sv`` into ``srr_apb_counters.sv``, the per-bank closing bit that the journal hands
+to the tag array and to forwarding, and the fix of R29. The review read the RTL of each change and
+the sections of the interface specification that it touches, and worked the sequencer cases cycle
+by cycle: errors flagged in each cycle of a lockstep abort and in the first restore cycle, with
+cores that halt one and two cycles after ``abort`` rises, a compared pair with one valid record,
+and a parity input pulsed and held in every state of a context around a DRAIN handshake. Each
+split module was run beside the module it replaced, on the same random stimulus, with every output
+compared in every cycle.
+
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
 make targets. The results quoted are those of the runs listed under `Runs`_.
@@ -645,6 +658,34 @@ Findings
      - ``parity_drain_wait`` now expects, in both held variants and the pulsed one, STATUS.DRAINED
        with no abort, rollback or escalation and the error counted in ERR_COUNT, and the pulsed
        variant then resumes and ends with the golden state. ``make unit-sequencer`` passes.
+   * - R30
+     - Reviewed change, the lockstep abort that lasts until the cores have been halted for three
+       cycles. Lockstep, cores that halt one cycle after ``abort`` rises. Core 1's record differs
+       from core 0's record of the pair, so a commit mismatch is flagged in cycle f with the PC of
+       core 0's record. Core 0's parity input is high in cycle f, the last cycle in which it can
+       present a record before the halt, so that error is flagged in f+3. The abort now ends in f+4, so the parity
+       error falls inside it and is not counted, as the Retry limit section says. The sequencer
+       holds a rollback's own report until the abort ends, because a trap or SYSTEM record retired
+       before the halt can still turn the rollback into an escalation, but it logs a report flagged
+       during the abort at once. The log therefore takes the parity error (ERR_INFO cause 3,
+       ERR_ADDR 0), and the mismatch, released in f+4, is dropped. The Error log section keeps the
+       first error reported since the log was cleared. With an escalation the log loses the cause
+       of the reset request: a parity error in f, a corrected drain error in f+1 and a SYSTEM record
+       that core 0 retires in f+2 leave cause 5 at the drain error's address in the log, while the
+       block escalates with cause 12. The hold is older than the change and gives the same result
+       in split mode. The change widened the window in lockstep from two cycles to at least four,
+       and the parity reports of core 0's last records, which it moved into the abort, now always
+       land in it.
+     - Medium
+     - Not fixed in this review. The log has to be filled in the order of the flags: while a
+       context aborts with a held report, a later report of that context can be logged only after
+       the held one, or not at all. The retry count itself behaves as the Retry limit section says.
+     - ``abort_log_first`` (new) fails. ``abort_stagger_parity`` (new) passes: with RETRY_LIMIT 1,
+       core 0's parity flagged 3 and 4 cycles after core 1's falls inside the abort and the cores
+       restart, and flagged 5 cycles after it, in the first restore cycle, it escalates. A private
+       copy of the sequencer bench showed the log fault with the second report 1 to 4 cycles after
+       the first in lockstep and 1 and 2 cycles after it in split mode (cores that halt two cycles
+       after ``abort`` rises), and the lost cause 12.
 
 Changes without a finding
 -------------------------
@@ -776,6 +817,42 @@ unless a run is named.
      - ``make unit-forward`` passes (421 closes with stores landing, 12 reads of closing entries,
        3 of them upset), and ``make unit-drain`` and ``make unit-journal`` pass.
        ``close_window_error`` passes in its 12 variants.
+   * - PC of core 0's record in ERR_ADDR on a commit mismatch (``srr_commit_if.sv``)
+     - A flipped PC of core 0 and of core 1, a flipped value of core 1's record, a pair in which
+       only core 1's record is valid (the stagger register still holds an older PC of core 0,
+       which is not taken) and one in which only core 0's record is valid, a parity error in the
+       cycle of the mismatch, which the mismatch outranks, and self-test, in which no mismatch is
+       reported.
+     - ``commit_mismatch`` and ``commit_valid_mismatch`` (new) pass
+   * - Split of the journal into ``srr_journal_insert.sv``, ``srr_journal_status.sv`` and
+       ``srr_journal_tag_reduce.sv``, and of the counters into ``srr_apb_counters.sv``
+     - Ports, widths, resets and enables of the moved flops, and the bound checkers that now reach
+       into ``u_insert``. The journal of the last reviewed version and the split one, each at
+       depths 32 and 128, were driven with the same random stimulus: stores through a port model
+       that reserves space, loads, drain reads and frees within the validated count, validates,
+       discards, mode changes with empty rings, self-test words, one and two flipped bits in the
+       tags of both arrays at once, and resets in mid-traffic. The register blocks were driven
+       with random APB transfers to the whole map and random events. Every output was compared in
+       every cycle, the old per-ring closing output through the mode.
+     - No output differed in 3,000,000 journal cycles at depth 32 and 600,000 at depth 128, or in
+       900,000 register-block cycles. Each of two one-line changes to the split journal and one
+       to the counters module was found within 3,100 cycles. ``make unit-regmap`` passes
+   * - Per-bank closing bit (``srr_journal.sv``, ``srr_journal_tags.sv``,
+       ``srr_journal_tag_reduce.sv``, ``srr_forward.sv``)
+     - The bit of a bank in both modes against the ring bit that each user took before. Forwarding
+       took the mode from the register block and now takes the journal's registered copy, which
+       differs only in the cycle after a mode change, when no validate can be pending because the
+       journal is empty in the configuration window.
+     - Part of the journal comparison above
+   * - Drain left running on the errors of a context that does not run, the fix of R29
+       (``srr_sequencer.sv``, ``srr_sequencer_context.sv``)
+     - A parity input pulsed and held in each state of a context: halting for the handshake
+       (rolls back and stops the drain), in the drain VP cycle (the error wins, no VP), waiting
+       for the drain, drained, in the cycle of RESUME and in the first restore cycle after it, in
+       split mode with the other context running or halting, and for context 1 halted in
+       lockstep. A double error in validated data while the context waits for its drain still
+       stops the drain through the escalation term.
+     - ``parity_drain_wait`` passes. ``make unit-sequencer`` passes
 
 Runs
 ----

@@ -482,10 +482,10 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 135,444 and flops 22,478 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Changes made after the last review | not reviewed | Rows from R29 of `doc/design_review.rst` come from an independent review of the closing bit taken from the pending validate alone (R27), the frees released after a failed tag repair (R28), the parity inputs flagged during a rollback with ERR_ADDR 0, the merge ranking of the two checkpoint files (R26), the VP held off by an open tag error, the two open entries after a store lands beside a flipped open tag, and the closing-epoch classing in the decoders. It found one fault (R29), which is fixed. These later changes have had no review of their own: the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing vector, and the fix of R29, whose RTL the reviewer read and ran only in a private copy of the sequencer bench |
+| Changes made after the last review | reviewed, one fault open | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts is logged ahead of the rollback's own report, which the longer lockstep abort makes more likely, and it is not fixed. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr` |
 | `landing_rollback`, lockstep variants | failing test, case not reached by its program | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep they occur as well (architecture, Validation points), but `t_landing` follows every store with a load of an open entry, whose busy decode holds off each VP that would meet the store in the write stage, so no VP of `t_landing` at interval 16 validated its closing entries late. A run of the test binary with `t_fill` placed under the name `t_landing` (seed 61) reached the case in both lockstep variants, at their sixth VP with 4 closing entries not yet validated one cycle after it, and passed all four variants (in lockstep it checked the first 480 words of the buffer, as it does for `t_landing`). The lockstep variants still run `t_landing` and fail as not reached |
-| `parity_stuck` | failing test | The test expects the escalation RETRY_LIMIT cycles after the first error flag. The Retry limit section now counts rollbacks and restore restarts but not the errors flagged while the context aborts, and gives the escalation flag of a held error as R + 2 to R + 5 cycles after the first flag. The block escalates 5 cycles after the first flag in split mode and 7 in lockstep with RETRY_LIMIT 3 (core models that halt one cycle after abort), and at the first flag with RETRY_LIMIT 0. The test fails only on its two timing checks. No core restarts, no write issues after the flag, and ERR_INFO, ERR_ADDR and the counters read as the test expects |
-| `parity_drain_wait` | failing test | A parity input raised while a context waits for the drain of a DRAIN handshake (after its drain VP, cores halted, entries left) is logged and counted in ERR_COUNT, but the sequencer classes an error as a rollback only while the context runs or restores, so it neither rolls back nor escalates. Held high, every report stops the drain. In lockstep and in split mode the block then issued no AW for 1,000 cycles, never set STATUS.DRAINED and never requested a reset, where the Retry limit section allows at most RETRY_LIMIT + 1 errors before an escalation and the Drain handshake section recovers an error first. A single pulse in that state is logged and nothing else happens. The fault is older than the unmasked parity inputs, because the commit squash is low in that state (`doc/design_review.rst`, R29) |
+| `parity_stuck` | failing test | The test derives the number of restore restarts from the cycles between the first halt acknowledge and the escalation flag, and takes the restore to begin in the cycle after the acknowledge. In lockstep the abort lasts until the cores have been halted for three cycles (Retry limit section), so with RETRY_LIMIT 3 it counts 4 restore restarts where the block made 2, and fails on its own count. The escalation flag comes 7 cycles after the first flag in lockstep and 5 in split mode, as the section gives for core models that halt one cycle after abort, and at the first flag with RETRY_LIMIT 0. No core restarts and no write issues after the flag |
+| `parity_drain_wait` | failing test | The block now handles the case as the Requests while a context does not run section gives it (R29): in both held variants the error is logged and counted, no abort rises and STATUS.DRAINED comes. The pulsed lockstep variant fails on the reference model, which sets a 48-cycle restart deadline for every parity flag, also for a context that waits for its drain |
 | Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
 | Open tag error behind a waiting close | weakness found by reasoning | A tag error of an open entry is reported in every cycle until the journal applies the discard, and a discard that meets a waiting epoch close is applied only in the cycle after the close. If the close still waits for stores of the closing epoch when the abort ends (in split mode the restore begins 3 cycles after the flag), the later reports restart the restore and count toward RETRY_LIMIT, so one upset is counted more than once, against the Retry limit section. A fix would have the journal report its pending discard to the sequencer and the abort last until the discard has been applied. No run has shown the case |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
