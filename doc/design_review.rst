@@ -1038,4 +1038,17 @@ top-test`` as a whole, ``retry_limit``, ``restore_restart``, ``tag_repair_top``,
 and ``campaign_ci`` (stopped or not started for lack of time at ``-O0``), ``make campaign``, the
 other five proofs of ``make formal``, ``make coverage``, ``make mutants`` and ``make synth``.
 
+The review of the changes from R30 on made these runs of its own, on the RTL of the merge of the
+unit dies sized at 25% utilization. ``make unit-sequencer`` and ``make unit-regmap`` pass. The
+comparison of each split module with the module it replaced was built outside the repository from
+the files of both versions, and its results are given under `Changes without a finding`_. A
+private copy of the sequencer bench with two added cases failed on R30. On the top-level bench
+``commit_mismatch``, ``commit_valid_mismatch``, ``abort_stagger_parity``, ``retry_limit``,
+``system_abort_escalate`` and ``restore_restart`` pass. ``abort_log_first`` fails on R30 in its
+cases 1 and 3 cycles after the mismatch (ERR_INFO cause 3, ERR_ADDR 0) and passes in the last
+cycle of the abort. ``parity_stuck`` and ``parity_drain_wait`` fail on their testbench, as their
+known-failure lines say. Not run for these rows: ``make top-test`` as a whole, ``make
+unit-journal``, ``make campaign``, ``make formal``, ``make coverage``, ``make mutants`` and
+``make synth``.
+
 ``make pnr`` has not been run for this table.
