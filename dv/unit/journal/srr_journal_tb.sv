@@ -1371,9 +1371,7 @@ module srr_journal_tb;
     int unsigned    checked;
     logic           looked_up;
     word_addr = srr_word_addr_t'(32'h640);
-    slot = position_slot(1'b0, model_tail[0]);
-    send_store(word_addr, 4'b1111, 32'h1357_9bdf);
-    pulse_sequencer(1'b1, 1'b0);
+    store_validated(word_addr, 4'b1111, 32'h1357_9bdf, slot);
 
     // Park the load in the match stage
     lookup_ready_percent = 0;
@@ -1389,6 +1387,9 @@ module srr_journal_tb;
     step();
     if (!lookup_valid) begin
       fail("repair with a waiting load: the load is not at the lookup");
+    end
+    if (!tags[slot].written || !tags[slot].validated || tags[slot].word_addr != word_addr) begin
+      fail("repair with a waiting load: the entry left the journal before the flip");
     end
 
     // Flip an address bit, then let forwarding take lookups again
@@ -1428,7 +1429,9 @@ module srr_journal_tb;
     end
     skip_ring_checks = 1'b0;
     expect_quiet("address bit repaired");
+    check_tag(slot, word_addr, 4'b1111, "address bit repaired");
     check_ring(1'b0);
+    drain_repaired("address bit repaired");
     $display("journal: repair held the lookup for %0d cycles", waited);
   endtask
 
