@@ -502,7 +502,8 @@ as KNOWN without failing.
 | Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. The journal's first floorplan failed global routing with congestion at its tag output pins, and its second floorplan had not reached detailed routing at the end of this work. `srr_sequencer` was still in detailed routing. The other units have not been run. On the shared machine pin access of the journal took 44 minutes on one thread, and the detailed router repeats it |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` |
-| Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
+| Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI and passes `make unit-journal DEPTHS="128 32"` with seed 1, but that build is left out of `make test` because it costs about 100 CPU seconds (96 s after the depth-128 build had filled `ccache` with the Verilator runtime, 108 s from an empty one), almost all of it C++ compilation. The run itself takes 3 s |
+| Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | CI time on 2 cores | not measured | Estimated at 65 to 70 minutes of wall time from 126 to 131 CPU minutes (`time .ci/run`, see "CI time"), within the 120-minute limit. The top-level runs take most of it, and no run on 2 cores has been made |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
