@@ -795,6 +795,14 @@ module srr_directed_tests;
       fork
         test_close_window_error();
       join
+      "close_window_lockstep":
+      fork
+        test_close_window_lockstep();
+      join
+      "close_window_load":
+      fork
+        test_close_window_load();
+      join
       "parity_drain_wait":
       fork
         test_parity_drain_wait();

@@ -870,3 +870,450 @@ task automatic test_close_window_error();
     end
   end
 endtask
+
+// Forced VPs behind the stores of one port
+bit close_force_stop;
+bit close_force_running;
+
+// Write COMMAND.FORCE_VP right behind every store accepted on a port, until stopped. An
+// escalation in the middle of a write makes the write fail, and that failure is expected.
+task automatic force_behind_port(input int port);
+  while (!close_force_stop) begin
+    @(negedge srr_tb_top.clk);
+    if (!close_force_stop && !srr_tb_top.reset_request &&
+        srr_tb_top.dut_core_axi_req[port].aw_valid && srr_tb_top.dut_core_axi_rsp[port].aw_ready) begin
+      logic slverr;
+      srr_tb_top.u_apb.write(RegCommand, CommandForceVp, slverr);
+      if (slverr && !srr_tb_top.reset_request) begin
+        srr_tb_top.error("COMMAND.FORCE_VP got PSLVERR");
+      end
+    end
+  end
+  close_force_running = 1'b0;
+endtask
+
+task automatic start_forcing(input int port);
+  close_force_stop = 1'b0;
+  close_force_running = 1'b1;
+  fork
+    force_behind_port(port);
+  join_none
+endtask
+
+// Stop the forced VPs and wait until the last APB write is done, so that the test can use APB
+task automatic stop_forcing();
+  close_force_stop = 1'b1;
+  while (close_force_running) begin
+    @(negedge srr_tb_top.clk);
+  end
+endtask
+
+function automatic bit serial_listed(input longint unsigned serials[$],
+                                     input longint unsigned serial);
+  foreach (serials[item]) begin
+    if (serials[item] == serial) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Boot t_close_window with RETRY_LIMIT 0 and a clean error log, then force a VP behind every
+// store of the port
+task automatic close_window_boot(input srr_mode_e mode, input int port,
+                                 output logic [31:0] corrected_before,
+                                 output logic [31:0] rollbacks_before);
+  srr_tb_top.u_tests.prepare(mode, "t_close_window", "t_close_window", 256);
+  srr_tb_top.u_mem.set_write_latency(40);
+  srr_tb_top.u_mem.set_ready_percent(100);
+  srr_tb_top.reg_write(RegRetryLimit, 32'd0);
+  srr_tb_top.boot();
+  srr_tb_top.wait_cycles(50);
+  clear_error_log();
+  srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_before);
+  rollbacks(rollbacks_before);
+  start_forcing(port);
+endtask
+
+// Outcome of a correctable error in the closing epoch: no escalation, no rollback, one more
+// correction, the log, and the program ends as the golden run
+task automatic check_closing_corrected(
+    input string what, input logic [31:0] cause, input logic [31:0] address,
+    input logic [31:0] corrected_before, input logic [31:0] rollbacks_before);
+  logic [31:0] corrected_after;
+  logic [31:0] rollbacks_after;
+  srr_tb_top.wait_cycles(200);
+  stop_forcing();
+  srr_tb_top.u_tests.check(!srr_tb_top.reset_request, {what, ": the block escalated"});
+  rollbacks(rollbacks_after);
+  srr_tb_top.u_tests.check(
+      rollbacks_after == rollbacks_before, $sformatf(
+      "%s: %0d rollbacks after the upset", what, rollbacks_after - rollbacks_before));
+  srr_tb_top.u_tests.read_register(RegCntCorrected, corrected_after);
+  srr_tb_top.u_tests.check(
+      corrected_after > corrected_before, $sformatf(
+      "%s: CNT_CORRECTED %0d before the upset, %0d after", what, corrected_before, corrected_after
+      ));
+  check_logged(what, cause, 1'b0, address);
+  if (!srr_tb_top.reset_request) begin
+    srr_tb_top.u_tests.finish_program();
+  end
+endtask
+
+// Outcome of an uncorrectable error in the closing epoch: escalation, nothing written after the
+// flag, and the log
+task automatic check_closing_escalated(input string what, input logic [31:0] cause,
+                                       input logic [31:0] address);
+  bit escalated;
+  wait_escalation(2000, escalated);
+  stop_forcing();
+  srr_tb_top.u_tests.check(escalated, {what, ": no escalation"});
+  if (escalated) begin
+    srr_tb_top.u_tests.note($sformatf("%s: reset request seen by cycle %0d", what, srr_tb_top.cycle
+                            ));
+    srr_tb_top.wait_cycles(2);
+    check_contained(what, reset_request_flag());
+    check_escalated(what, cause);
+    check_logged(what, cause, 1'b1, address);
+  end
+  forbidden_armed = 1'b0;
+  srr_tb_top.reset();
+endtask
+
+// Tag upsets in lockstep, in an entry of the epoch that a VP has just closed, 1 or 2 cycles
+// after the VP while the entry is still unvalidated. A VP is forced behind every store, so that
+// the second store of a pair is often still landing at the VP. RETRY_LIMIT is 0, so a rollback
+// would show as an escalation with cause 11.
+task automatic test_close_window_lockstep();
+  for (int variant = 0; variant < 4; variant++) begin
+    int unsigned offset;
+    int unsigned bits;
+    longint unsigned closing[$];
+    int unsigned vps;
+    int unsigned waited;
+    bit injected;
+    int slot;
+    logic [31:0] address;
+    logic [31:0] flipped;
+    logic [31:0] corrected_before;
+    logic [31:0] rollbacks_before;
+    logic [WordAddrWidth-1:0] word_flips;
+    string what;
+    offset = 1 + variant % 2;
+    bits = 1 + variant / 2;
+    what = $sformatf(
+        "close_window_lockstep: %s tag upset %0d cycle%s after the VP",
+        bits == 1 ? "single" : "double",
+        offset,
+        offset == 1 ? "" : "s"
+    );
+    begin_case(what);
+    close_window_boot(MODE_LOCKSTEP, 0, corrected_before, rollbacks_before);
+
+    // At each VP note the closing entries, then look for one still unvalidated
+    injected = 1'b0;
+    vps = 0;
+    waited = 0;
+    slot = -1;
+    address = '0;
+    flipped = '0;
+    while (!injected && waited < WaitLimit && (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
+      int entry_index;
+      @(negedge srr_tb_top.clk);
+      waited++;
+      if (!srr_tb_top.validate[0]) begin
+        continue;
+      end
+      vps++;
+      closing.delete();
+      foreach (srr_tb_top.u_model.journal[0][index]) begin
+        if (int'(srr_tb_top.u_model.journal[0][index].state) == EntryOpen &&
+            !srr_tb_top.u_model.journal[0][index].device) begin
+          closing.push_back(srr_tb_top.u_model.journal[0][index].serial);
+        end
+      end
+      repeat (offset) @(negedge srr_tb_top.clk);
+      waited += offset;
+
+      // The newest closing entry that the block holds and has not validated yet
+      entry_index = -1;
+      for (
+          int index = srr_tb_top.u_model.journal[0].size() - 1; index >= 0 && slot < 0; index--
+      ) begin
+        int candidate;
+        logic [31:0] word;
+        if (!serial_listed(closing, srr_tb_top.u_model.journal[0][index].serial)) begin
+          continue;
+        end
+        word = {srr_tb_top.u_model.journal[0][index].word_addr, 2'b00};
+        candidate = slot_of_entry(0, srr_tb_top.u_model.journal[0][index].position, word);
+        if (candidate >= 0 && !srr_tb_top.u_sites.entry_validated(candidate)) begin
+          slot = candidate;
+          entry_index = index;
+          address = word;
+        end
+      end
+      if (slot < 0) begin
+        continue;
+      end
+
+      // One word-address bit of the tag, or two
+      word_flips = (bits == 1) ? WordAddrWidth'(32'h4) : WordAddrWidth'(32'h28);
+      flipped = address ^ {word_flips, 2'b00};
+      if (bits == 2) begin
+        forbid_from(0, entry_index);
+      end
+      srr_tb_top.u_sites.flip_journal_tag(32'(slot), TagBits'(word_flips));
+      injected = 1'b1;
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: VP %0d in cycle %0d, entry %0d (%08x, %0d closing entries) flipped to %08x while unvalidated",
+                              what,
+                              vps,
+                              srr_tb_top.cycle - 64'(offset),
+                              slot,
+                              address,
+                              closing.size(),
+                              flipped
+                              ));
+    end
+    srr_tb_top.u_tests.check(injected, $sformatf(
+                             "%s: no closing entry unvalidated %0d cycle%s after any of %0d VPs, case not reached",
+                             what,
+                             offset,
+                             offset == 1 ? "" : "s",
+                             vps
+                             ));
+    if (!injected) begin
+      stop_forcing();
+      srr_tb_top.reset();
+      end_case(what, 0);
+      continue;
+    end
+
+    // Repaired and logged with the corrected address, or escalated with the address in the tag
+    if (bits == 1) begin
+      check_closing_corrected(what, TagParityCause, address, corrected_before, rollbacks_before);
+    end else begin
+      check_closing_escalated(what, TagParityCause, flipped);
+    end
+    end_case(what, 0);
+  end
+endtask
+
+// ECC upsets in an entry of the epoch that a VP has just closed, read by a load before the entry
+// is marked validated. The SRAM word is flipped in the VP cycle and watched. When the entry is
+// validated before any access to its row, the flip is taken back and the test waits for the next
+// VP, so only a load read inside the close window counts. The load must get the corrected word
+// of a single upset, and a double upset escalates.
+task automatic test_close_window_load();
+  for (int variant = 0; variant < 4; variant++) begin
+    srr_mode_e mode;
+    int unsigned bits;
+    int ctx;
+    int port;
+    logic [JournalRamWidth-1:0] mask;
+    logic [31:0] cause;
+    int unsigned attempts;
+    int unsigned waited;
+    bit reached;
+    bit load_open;
+    logic [31:0] load_word;
+    longint unsigned load_cycle;
+    logic [31:0] address;
+    logic [31:0] expected;
+    longint unsigned flip_cycle;
+    longint unsigned read_cycle;
+    bit answer_watched;
+    int flipped_slot;
+    logic [31:0] corrected_before;
+    logic [31:0] rollbacks_before;
+    string what;
+    mode = (variant < 2) ? MODE_LOCKSTEP : MODE_SPLIT;
+    bits = 1 + variant % 2;
+    ctx = (mode == MODE_SPLIT && bits == 2) ? 1 : 0;
+    port = (mode == MODE_SPLIT) ? ctx : 0;
+    mask = (bits == 1) ? DataSingleFlip : DataDoubleFlip;
+    cause = (bits == 1) ? JournalSingleCause : JournalDoubleCause;
+    what = $sformatf(
+        "close_window_load: %s mode, context %0d, %s ECC upset read by a load in the close window",
+        srr_tb_top.u_tests.mode_name(
+            mode
+        ),
+        ctx,
+        bits == 1 ? "single" : "double"
+    );
+    begin_case(what);
+    close_window_boot(mode, port, corrected_before, rollbacks_before);
+
+    reached = 1'b0;
+    attempts = 0;
+    waited = 0;
+    load_open = 1'b0;
+    load_word = '0;
+    load_cycle = 0;
+    address = '0;
+    expected = '0;
+    flip_cycle = 0;
+    read_cycle = 0;
+    answer_watched = 1'b0;
+    flipped_slot = -1;
+    while (!reached && waited < WaitLimit && (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
+      int slot;
+      int entry_index;
+      logic [31:0] newest;
+      bit validated;
+      bit presented;
+      @(negedge srr_tb_top.clk);
+      waited++;
+      track_port_load(port, load_open, load_word, load_cycle);
+      if (!srr_tb_top.validate[ctx]) begin
+        continue;
+      end
+
+      // A closing entry that the block holds unvalidated, preferably the word of the load in
+      // flight, else the first word of the newest pair, which the program loads next
+      presented = srr_tb_top.dut_core_axi_req[port].ar_valid;
+      slot = -1;
+      entry_index = -1;
+      newest = '0;
+      foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+        if (int'(srr_tb_top.u_model.journal[ctx][index].state) == EntryOpen &&
+            !srr_tb_top.u_model.journal[ctx][index].device) begin
+          newest = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+        end
+      end
+      for (int pass = 0; pass < 2 && slot < 0; pass++) begin
+        foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+          logic [31:0] word;
+          int candidate;
+          bit wanted;
+          if (slot >= 0 || int'(srr_tb_top.u_model.journal[ctx][index].state) != EntryOpen ||
+              srr_tb_top.u_model.journal[ctx][index].device) begin
+            continue;
+          end
+          word = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+          if (pass == 0) begin
+            wanted = (load_open && load_word == word) ||
+                (presented && {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00} == word);
+          end else begin
+            wanted = word + 32'd4 == newest;
+          end
+          candidate = slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][index].position, word);
+          if (wanted && candidate >= 0 && !srr_tb_top.u_sites.entry_validated(candidate)) begin
+            slot = candidate;
+            entry_index = index;
+            address = word;
+            expected = srr_tb_top.u_model.journal[ctx][index].data;
+          end
+        end
+      end
+      if (slot < 0) begin
+        continue;
+      end
+      attempts++;
+
+      // Flip, then wait for the first access to the row or for the validate
+      if (bits == 2) begin
+        forbid_from(ctx, entry_index);
+      end
+      srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+      srr_tb_top.u_sites.watch_journal_word(32'(slot));
+      flipped_slot = slot;
+      flip_cycle = srr_tb_top.cycle;
+      validated = 1'b0;
+      for (int step = 0; step < 64 && !validated; step++) begin
+        @(negedge srr_tb_top.clk);
+        waited++;
+        track_port_load(port, load_open, load_word, load_cycle);
+        if (srr_tb_top.u_sites.journal_word_read()) begin
+          reached = 1'b1;
+          read_cycle = srr_tb_top.cycle - 1;
+          break;
+        end
+        if (srr_tb_top.u_sites.journal_word_rewritten()) begin
+          break;
+        end
+        validated = srr_tb_top.u_sites.entry_validated(slot);
+      end
+      if (reached) begin
+        break;
+      end
+
+      // Not read in the window: take the flip back before the drain can read the word
+      srr_tb_top.u_sites.unwatch_journal_word();
+      if (!srr_tb_top.u_sites.journal_word_rewritten()) begin
+        srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+      end
+      forbidden_armed = 1'b0;
+    end
+    srr_tb_top.u_tests.check(reached, $sformatf(
+                             "%s: no load read a flipped closing entry before its validate in %0d tries, case not reached",
+                             what,
+                             attempts
+                             ));
+    if (!reached) begin
+      stop_forcing();
+      srr_tb_top.reset();
+      end_case(what, 0);
+      continue;
+    end
+    srr_tb_top.u_tests.note($sformatf(
+                            "%s: try %0d, entry %0d (%08x) flipped in the VP cycle %0d, read in cycle %0d while unvalidated, load of %08x accepted in cycle %0d",
+                            what,
+                            attempts,
+                            flipped_slot,
+                            address,
+                            flip_cycle,
+                            read_cycle,
+                            load_word,
+                            load_cycle
+                            ));
+
+    // A single upset: the answer of the load that read the entry carries the corrected word
+    if (bits == 1) begin
+      answer_watched = load_open && load_word == address;
+      srr_tb_top.u_tests.check(answer_watched, $sformatf(
+                               "%s: no load of %08x in flight at the read", what, address));
+      if (answer_watched) begin
+        int unsigned step;
+        step = 0;
+        while (step < 200 && !(srr_tb_top.dut_core_axi_rsp[port].r_valid &&
+                               srr_tb_top.dut_core_axi_req[port].r_ready)) begin
+          @(negedge srr_tb_top.clk);
+          step++;
+        end
+        srr_tb_top.u_tests.check(step < 200, {what, ": the load was not answered"});
+        if (step < 200) begin
+          srr_tb_top.u_tests.note($sformatf(
+                                  "%s: load answered %08x, RRESP %0d, stored word %08x",
+                                  what,
+                                  srr_tb_top.dut_core_axi_rsp[port].r.data,
+                                  srr_tb_top.dut_core_axi_rsp[port].r.resp,
+                                  expected
+                                  ));
+          srr_tb_top.u_tests.check(
+              srr_tb_top.dut_core_axi_rsp[port].r.data == expected &&
+                                       srr_tb_top.dut_core_axi_rsp[port].r.resp == AxiRespOkay,
+              {what, ": the load did not get the corrected word"});
+        end
+      end
+      check_closing_corrected(what, cause, address, corrected_before, rollbacks_before);
+    end else begin
+      check_closing_escalated(what, cause, address);
+    end
+    end_case(what, 0);
+  end
+endtask
+
+// One load at a time on a core port: the word of the last one accepted and whether it waits
+function automatic void track_port_load(input int port, inout bit open, inout logic [31:0] word,
+                                        inout longint unsigned accepted);
+  if (srr_tb_top.dut_core_axi_rsp[port].r_valid && srr_tb_top.dut_core_axi_req[port].r_ready) begin
+    open = 1'b0;
+  end
+  if (srr_tb_top.dut_core_axi_req[port].ar_valid && srr_tb_top.dut_core_axi_rsp[port].ar_ready) begin
+    open = 1'b1;
+    word = {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00};
+    accepted = srr_tb_top.cycle;
+  end
+endfunction
