@@ -595,9 +595,9 @@ endtask
 // Upsets in an entry of the epoch that a VP has just closed, 1 or 2 cycles after the VP, while
 // its stores may still be landing. The entry is validated data from the cycle after the VP, so
 // a single error is corrected or repaired and a double error escalates. RETRY_LIMIT is 0, so a
-// rollback would show as an escalation with cause 11. Tag upsets run in split mode only,
-// because no lockstep run of t_sources left a closing entry unvalidated 1 or 2 cycles after
-// its VP in 40 VPs.
+// rollback would show as an escalation with cause 11. Tag upsets run in split mode here, because
+// no lockstep run of t_sources left a closing entry unvalidated 1 or 2 cycles after its VP in 40
+// VPs. close_window_lockstep places them in lockstep.
 task automatic test_close_window_error();
   for (int variant = 0; variant < 12; variant++) begin
     srr_mode_e mode;
@@ -871,7 +871,9 @@ task automatic test_close_window_error();
   end
 endtask
 
-// Forced VPs behind the stores of one port
+// Forced VPs behind the stores of one port, and the VPs of the start-up code
+localparam int unsigned StartupVps = 8;
+localparam int unsigned ReportedTries = 12;
 bit close_force_stop;
 bit close_force_running;
 
@@ -980,14 +982,15 @@ task automatic check_closing_escalated(input string what, input logic [31:0] cau
   srr_tb_top.reset();
 endtask
 
-// Tag upsets in lockstep, in an entry of the epoch that a VP has just closed, 1 or 2 cycles
-// after the VP while the entry is still unvalidated. A VP is forced behind every store, so that
-// the second store of a pair is often still landing at the VP. RETRY_LIMIT is 0, so a rollback
-// would show as an escalation with cause 11.
+// Tag upsets in lockstep, in an entry of the epoch that a VP has just closed, 1 cycle after the
+// VP while the entry is still unvalidated. A VP is forced behind every store, so that the last
+// store of a group lands in the VP cycle and its epoch is validated a cycle later. The first VPs
+// close entries of the start-up code and are skipped. RETRY_LIMIT is 0, so a rollback would show
+// as an escalation with cause 11.
 task automatic test_close_window_lockstep();
   for (int variant = 0; variant < 4; variant++) begin
-    int unsigned offset;
     int unsigned bits;
+    bit oldest;
     longint unsigned closing[$];
     int unsigned vps;
     int unsigned waited;
@@ -999,13 +1002,12 @@ task automatic test_close_window_lockstep();
     logic [31:0] rollbacks_before;
     logic [WordAddrWidth-1:0] word_flips;
     string what;
-    offset = 1 + variant % 2;
-    bits = 1 + variant / 2;
+    bits = 1 + variant % 2;
+    oldest = variant >= 2;
     what = $sformatf(
-        "close_window_lockstep: %s tag upset %0d cycle%s after the VP",
+        "close_window_lockstep: %s tag upset in the %s closing entry 1 cycle after the VP",
         bits == 1 ? "single" : "double",
-        offset,
-        offset == 1 ? "" : "s"
+        oldest ? "oldest" : "newest"
     );
     begin_case(what);
     close_window_boot(MODE_LOCKSTEP, 0, corrected_before, rollbacks_before);
@@ -1025,6 +1027,9 @@ task automatic test_close_window_lockstep();
         continue;
       end
       vps++;
+      if (vps <= StartupVps) begin
+        continue;
+      end
       closing.delete();
       foreach (srr_tb_top.u_model.journal[0][index]) begin
         if (int'(srr_tb_top.u_model.journal[0][index].state) == EntryOpen &&
@@ -1032,21 +1037,22 @@ task automatic test_close_window_lockstep();
           closing.push_back(srr_tb_top.u_model.journal[0][index].serial);
         end
       end
-      repeat (offset) @(negedge srr_tb_top.clk);
-      waited += offset;
+      @(negedge srr_tb_top.clk);
+      waited++;
 
-      // The newest closing entry that the block holds and has not validated yet
+      // The newest or the oldest closing entry, if the block holds it and has not validated it
       entry_index = -1;
-      for (
-          int index = srr_tb_top.u_model.journal[0].size() - 1; index >= 0 && slot < 0; index--
-      ) begin
+      for (int index = 0; index < srr_tb_top.u_model.journal[0].size(); index++) begin
         int candidate;
         logic [31:0] word;
-        if (!serial_listed(closing, srr_tb_top.u_model.journal[0][index].serial)) begin
+        if ((oldest && slot >= 0) || !serial_listed(
+                closing, srr_tb_top.u_model.journal[0][index].serial
+            )) begin
           continue;
         end
         word = {srr_tb_top.u_model.journal[0][index].word_addr, 2'b00};
         candidate = slot_of_entry(0, srr_tb_top.u_model.journal[0][index].position, word);
+        slot = -1;
         if (candidate >= 0 && !srr_tb_top.u_sites.entry_validated(candidate)) begin
           slot = candidate;
           entry_index = index;
@@ -1069,20 +1075,16 @@ task automatic test_close_window_lockstep();
                               "%s: VP %0d in cycle %0d, entry %0d (%08x, %0d closing entries) flipped to %08x while unvalidated",
                               what,
                               vps,
-                              srr_tb_top.cycle - 64'(offset),
+                              srr_tb_top.cycle - 1,
                               slot,
                               address,
                               closing.size(),
                               flipped
                               ));
     end
-    srr_tb_top.u_tests.check(injected, $sformatf(
-                             "%s: no closing entry unvalidated %0d cycle%s after any of %0d VPs, case not reached",
-                             what,
-                             offset,
-                             offset == 1 ? "" : "s",
-                             vps
-                             ));
+    srr_tb_top.u_tests.check(
+        injected, $sformatf(
+        "%s: no such entry unvalidated 1 cycle after any of %0d VPs, case not reached", what, vps));
     if (!injected) begin
       stop_forcing();
       srr_tb_top.reset();
@@ -1119,6 +1121,10 @@ task automatic test_close_window_load();
     bit load_open;
     logic [31:0] load_word;
     longint unsigned load_cycle;
+    longint unsigned store_cycle;
+    int unsigned vps;
+    int unsigned unread;
+    int unsigned rewritten;
     logic [31:0] address;
     logic [31:0] expected;
     longint unsigned flip_cycle;
@@ -1151,6 +1157,10 @@ task automatic test_close_window_load();
     load_open = 1'b0;
     load_word = '0;
     load_cycle = 0;
+    store_cycle = 0;
+    vps = 0;
+    unread = 0;
+    rewritten = 0;
     address = '0;
     expected = '0;
     flip_cycle = 0;
@@ -1165,8 +1175,12 @@ task automatic test_close_window_load();
       bit presented;
       @(negedge srr_tb_top.clk);
       waited++;
-      track_port_load(port, load_open, load_word, load_cycle);
+      track_port_load(port, load_open, load_word, load_cycle, store_cycle);
       if (!srr_tb_top.validate[ctx]) begin
+        continue;
+      end
+      vps++;
+      if (vps <= StartupVps) begin
         continue;
       end
 
@@ -1224,7 +1238,7 @@ task automatic test_close_window_load();
       for (int step = 0; step < 64 && !validated; step++) begin
         @(negedge srr_tb_top.clk);
         waited++;
-        track_port_load(port, load_open, load_word, load_cycle);
+        track_port_load(port, load_open, load_word, load_cycle, store_cycle);
         if (srr_tb_top.u_sites.journal_word_read()) begin
           reached = 1'b1;
           read_cycle = srr_tb_top.cycle - 1;
@@ -1241,15 +1255,74 @@ task automatic test_close_window_load();
 
       // Not read in the window: take the flip back before the drain can read the word
       srr_tb_top.u_sites.unwatch_journal_word();
-      if (!srr_tb_top.u_sites.journal_word_rewritten()) begin
+      if (srr_tb_top.u_sites.journal_word_rewritten()) begin
+        rewritten++;
+      end else begin
         srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+        unread++;
       end
       forbidden_armed = 1'b0;
+      if (attempts <= ReportedTries) begin
+        srr_tb_top.u_tests.note($sformatf(
+                                "%s: try %0d missed, VP in cycle %0d, last store in cycle %0d, load of %08x accepted in cycle %0d%s, entry %0d (%08x) %s in cycle %0d",
+                                what,
+                                attempts,
+                                flip_cycle,
+                                store_cycle,
+                                load_word,
+                                load_cycle,
+                                load_open ? " and waiting" : "",
+                                slot,
+                                address,
+                                validated ? "validated with no access" : "written again or not validated",
+                                srr_tb_top.cycle - 1
+                                ));
+
+        // Report the next access to the row and the answer of the load, to show how far the
+        // read missed the window
+        begin
+          longint unsigned access_cycle;
+          longint unsigned answer_cycle;
+          string access_kind;
+          access_cycle = 0;
+          answer_cycle = 0;
+          access_kind  = "no access";
+          srr_tb_top.u_sites.watch_journal_word(32'(slot));
+          for (int step = 0; step < 24; step++) begin
+            if (answer_cycle == 0 && srr_tb_top.dut_core_axi_rsp[port].r_valid &&
+                srr_tb_top.dut_core_axi_req[port].r_ready) begin
+              answer_cycle = srr_tb_top.cycle;
+            end
+            @(negedge srr_tb_top.clk);
+            waited++;
+            track_port_load(port, load_open, load_word, load_cycle, store_cycle);
+            if (access_cycle == 0 && srr_tb_top.u_sites.journal_word_read()) begin
+              access_cycle = srr_tb_top.cycle - 1;
+              access_kind  = "read";
+            end else if (access_cycle == 0 && srr_tb_top.u_sites.journal_word_rewritten()) begin
+              access_cycle = srr_tb_top.cycle - 1;
+              access_kind  = "write";
+            end
+          end
+          srr_tb_top.u_sites.unwatch_journal_word();
+          srr_tb_top.u_tests.note($sformatf(
+                                  "%s: try %0d, next access to the row: %s in cycle %0d, load answered in cycle %0d",
+                                  what,
+                                  attempts,
+                                  access_kind,
+                                  access_cycle,
+                                  answer_cycle
+                                  ));
+        end
+      end
     end
     srr_tb_top.u_tests.check(reached, $sformatf(
-                             "%s: no load read a flipped closing entry before its validate in %0d tries, case not reached",
+                             "%s: no load read a flipped closing entry before its validate in %0d tries over %0d VPs (%0d validated unread, %0d written again), case not reached",
                              what,
-                             attempts
+                             attempts,
+                             vps,
+                             unread,
+                             rewritten
                              ));
     if (!reached) begin
       stop_forcing();
@@ -1258,13 +1331,14 @@ task automatic test_close_window_load();
       continue;
     end
     srr_tb_top.u_tests.note($sformatf(
-                            "%s: try %0d, entry %0d (%08x) flipped in the VP cycle %0d, read in cycle %0d while unvalidated, load of %08x accepted in cycle %0d",
+                            "%s: try %0d, entry %0d (%08x) flipped in the VP cycle %0d, read in cycle %0d while unvalidated, last store in cycle %0d, load of %08x accepted in cycle %0d",
                             what,
                             attempts,
                             flipped_slot,
                             address,
                             flip_cycle,
                             read_cycle,
+                            store_cycle,
                             load_word,
                             load_cycle
                             ));
@@ -1305,9 +1379,11 @@ task automatic test_close_window_load();
   end
 endtask
 
-// One load at a time on a core port: the word of the last one accepted and whether it waits
+// One load at a time on a core port: the word of the last one accepted and whether it waits,
+// and the cycle of the last store accepted
 function automatic void track_port_load(input int port, inout bit open, inout logic [31:0] word,
-                                        inout longint unsigned accepted);
+                                        inout longint unsigned accepted,
+                                        inout longint unsigned stored);
   if (srr_tb_top.dut_core_axi_rsp[port].r_valid && srr_tb_top.dut_core_axi_req[port].r_ready) begin
     open = 1'b0;
   end
@@ -1315,5 +1391,8 @@ function automatic void track_port_load(input int port, inout bit open, inout lo
     open = 1'b1;
     word = {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00};
     accepted = srr_tb_top.cycle;
+  end
+  if (srr_tb_top.dut_core_axi_req[port].aw_valid && srr_tb_top.dut_core_axi_rsp[port].aw_ready) begin
+    stored = srr_tb_top.cycle;
   end
 endfunction
