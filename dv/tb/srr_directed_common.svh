@@ -459,7 +459,8 @@ function automatic bit has_test(input string name);
           "device_second_store", "drain_switch_error", "drain_device_pending",
           "reset_first_cycle", "containment_ecc", "tag_repair_top", "tag_open_vp",
           "tag_open_land", "system_abort_escalate",
-          "close_window_error", "close_window_lockstep", "close_window_load",
+          "close_window_error", "close_window_lockstep", "close_window_load_lockstep",
+          "close_window_load_split",
           "parity_drain_wait", "tag_repair_fail":
     return 1'b1;
     default: return 1'b0;

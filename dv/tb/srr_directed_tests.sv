@@ -799,9 +799,13 @@ module srr_directed_tests;
       fork
         test_close_window_lockstep();
       join
-      "close_window_load":
+      "close_window_load_lockstep":
       fork
-        test_close_window_load();
+        test_close_window_load(MODE_LOCKSTEP);
+      join
+      "close_window_load_split":
+      fork
+        test_close_window_load(MODE_SPLIT);
       join
       "parity_drain_wait":
       fork

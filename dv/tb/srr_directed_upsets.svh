@@ -873,7 +873,13 @@ endtask
 
 // Forced VPs behind the stores of one port, and the VPs of the start-up code
 localparam int unsigned StartupVps = 8;
-localparam int unsigned ReportedTries = 12;
+localparam int unsigned ReportedTries = 6;
+
+// Memory setups of the load test, tried in turn until a load reads in the close window. The
+// slower ones keep the drain reading while stores land, which can delay a landing.
+localparam int unsigned MemorySetups = 3;
+localparam int unsigned SetupLatencies[MemorySetups] = '{40, 150, 40};
+localparam int unsigned SetupReadyPercents[MemorySetups] = '{100, 100, 50};
 bit close_force_stop;
 bit close_force_running;
 
@@ -923,11 +929,12 @@ endfunction
 // Boot t_close_window with RETRY_LIMIT 0 and a clean error log, then force a VP behind every
 // store of the port
 task automatic close_window_boot(input srr_mode_e mode, input int port,
+                                 input int unsigned write_latency, input int unsigned ready_percent,
                                  output logic [31:0] corrected_before,
                                  output logic [31:0] rollbacks_before);
   srr_tb_top.u_tests.prepare(mode, "t_close_window", "t_close_window", 256);
-  srr_tb_top.u_mem.set_write_latency(40);
-  srr_tb_top.u_mem.set_ready_percent(100);
+  srr_tb_top.u_mem.set_write_latency(write_latency);
+  srr_tb_top.u_mem.set_ready_percent(ready_percent);
   srr_tb_top.reg_write(RegRetryLimit, 32'd0);
   srr_tb_top.boot();
   srr_tb_top.wait_cycles(50);
@@ -1010,7 +1017,7 @@ task automatic test_close_window_lockstep();
         oldest ? "oldest" : "newest"
     );
     begin_case(what);
-    close_window_boot(MODE_LOCKSTEP, 0, corrected_before, rollbacks_before);
+    close_window_boot(MODE_LOCKSTEP, 0, 40, 100, corrected_before, rollbacks_before);
 
     // At each VP note the closing entries, then look for one still unvalidated
     injected = 1'b0;
@@ -1107,9 +1114,8 @@ endtask
 // validated before any access to its row, the flip is taken back and the test waits for the next
 // VP, so only a load read inside the close window counts. The load must get the corrected word
 // of a single upset, and a double upset escalates.
-task automatic test_close_window_load();
-  for (int variant = 0; variant < 4; variant++) begin
-    srr_mode_e mode;
+task automatic test_close_window_load(input srr_mode_e mode);
+  for (int variant = 0; variant < 2; variant++) begin
     int unsigned bits;
     int ctx;
     int port;
@@ -1134,14 +1140,13 @@ task automatic test_close_window_load();
     logic [31:0] corrected_before;
     logic [31:0] rollbacks_before;
     string what;
-    mode = (variant < 2) ? MODE_LOCKSTEP : MODE_SPLIT;
-    bits = 1 + variant % 2;
+    bits = 1 + variant;
     ctx = (mode == MODE_SPLIT && bits == 2) ? 1 : 0;
     port = (mode == MODE_SPLIT) ? ctx : 0;
     mask = (bits == 1) ? DataSingleFlip : DataDoubleFlip;
     cause = (bits == 1) ? JournalSingleCause : JournalDoubleCause;
     what = $sformatf(
-        "close_window_load: %s mode, context %0d, %s ECC upset read by a load in the close window",
+        "close_window_load_%s: context %0d, %s ECC upset read by a load in the close window",
         srr_tb_top.u_tests.mode_name(
             mode
         ),
@@ -1149,7 +1154,6 @@ task automatic test_close_window_load();
         bits == 1 ? "single" : "double"
     );
     begin_case(what);
-    close_window_boot(mode, port, corrected_before, rollbacks_before);
 
     reached = 1'b0;
     attempts = 0;
@@ -1167,160 +1171,179 @@ task automatic test_close_window_load();
     read_cycle = 0;
     answer_watched = 1'b0;
     flipped_slot = -1;
-    while (!reached && waited < WaitLimit && (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
-      int slot;
-      int entry_index;
-      logic [31:0] newest;
-      bit validated;
-      bit presented;
-      @(negedge srr_tb_top.clk);
-      waited++;
-      track_port_load(port, load_open, load_word, load_cycle, store_cycle);
-      if (!srr_tb_top.validate[ctx]) begin
-        continue;
+    for (int setup = 0; setup < MemorySetups && !reached; setup++) begin
+      int unsigned setup_tries;
+      if (setup > 0) begin
+        stop_forcing();
       end
-      vps++;
-      if (vps <= StartupVps) begin
-        continue;
-      end
-
-      // A closing entry that the block holds unvalidated, preferably the word of the load in
-      // flight, else the first word of the newest pair, which the program loads next
-      presented = srr_tb_top.dut_core_axi_req[port].ar_valid;
-      slot = -1;
-      entry_index = -1;
-      newest = '0;
-      foreach (srr_tb_top.u_model.journal[ctx][index]) begin
-        if (int'(srr_tb_top.u_model.journal[ctx][index].state) == EntryOpen &&
-            !srr_tb_top.u_model.journal[ctx][index].device) begin
-          newest = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
-        end
-      end
-      for (int pass = 0; pass < 2 && slot < 0; pass++) begin
-        foreach (srr_tb_top.u_model.journal[ctx][index]) begin
-          logic [31:0] word;
-          int candidate;
-          bit wanted;
-          if (slot >= 0 || int'(srr_tb_top.u_model.journal[ctx][index].state) != EntryOpen ||
-              srr_tb_top.u_model.journal[ctx][index].device) begin
-            continue;
-          end
-          word = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
-          if (pass == 0) begin
-            wanted = (load_open && load_word == word) ||
-                (presented && {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00} == word);
-          end else begin
-            wanted = word + 32'd4 == newest;
-          end
-          candidate = slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][index].position, word);
-          if (wanted && candidate >= 0 && !srr_tb_top.u_sites.entry_validated(candidate)) begin
-            slot = candidate;
-            entry_index = index;
-            address = word;
-            expected = srr_tb_top.u_model.journal[ctx][index].data;
-          end
-        end
-      end
-      if (slot < 0) begin
-        continue;
-      end
-      attempts++;
-
-      // Flip, then wait for the first access to the row or for the validate
-      if (bits == 2) begin
-        forbid_from(ctx, entry_index);
-      end
-      srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
-      srr_tb_top.u_sites.watch_journal_word(32'(slot));
-      flipped_slot = slot;
-      flip_cycle = srr_tb_top.cycle;
-      validated = 1'b0;
-      for (int step = 0; step < 64 && !validated; step++) begin
+      srr_tb_top.u_tests.note($sformatf(
+                              "%s: memory write latency %0d, ready %0d%%",
+                              what,
+                              SetupLatencies[setup],
+                              SetupReadyPercents[setup]
+                              ));
+      close_window_boot(mode, port, SetupLatencies[setup], SetupReadyPercents[setup],
+                        corrected_before, rollbacks_before);
+      setup_tries = 0;
+      vps = 0;
+      waited = 0;
+      load_open = 1'b0;
+      while (!reached && waited < WaitLimit && (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
+        int slot;
+        int entry_index;
+        logic [31:0] newest;
+        bit validated;
+        bit presented;
         @(negedge srr_tb_top.clk);
         waited++;
         track_port_load(port, load_open, load_word, load_cycle, store_cycle);
-        if (srr_tb_top.u_sites.journal_word_read()) begin
-          reached = 1'b1;
-          read_cycle = srr_tb_top.cycle - 1;
-          break;
+        if (!srr_tb_top.validate[ctx]) begin
+          continue;
         end
-        if (srr_tb_top.u_sites.journal_word_rewritten()) begin
-          break;
+        vps++;
+        if (vps <= StartupVps) begin
+          continue;
         end
-        validated = srr_tb_top.u_sites.entry_validated(slot);
-      end
-      if (reached) begin
-        break;
-      end
 
-      // Not read in the window: take the flip back before the drain can read the word
-      srr_tb_top.u_sites.unwatch_journal_word();
-      if (srr_tb_top.u_sites.journal_word_rewritten()) begin
-        rewritten++;
-      end else begin
-        srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
-        unread++;
-      end
-      forbidden_armed = 1'b0;
-      if (attempts <= ReportedTries) begin
-        srr_tb_top.u_tests.note($sformatf(
-                                "%s: try %0d missed, VP in cycle %0d, last store in cycle %0d, load of %08x accepted in cycle %0d%s, entry %0d (%08x) %s in cycle %0d",
-                                what,
-                                attempts,
-                                flip_cycle,
-                                store_cycle,
-                                load_word,
-                                load_cycle,
-                                load_open ? " and waiting" : "",
-                                slot,
-                                address,
-                                validated ? "validated with no access" : "written again or not validated",
-                                srr_tb_top.cycle - 1
-                                ));
-
-        // Report the next access to the row and the answer of the load, to show how far the
-        // read missed the window
-        begin
-          longint unsigned access_cycle;
-          longint unsigned answer_cycle;
-          string access_kind;
-          access_cycle = 0;
-          answer_cycle = 0;
-          access_kind  = "no access";
-          srr_tb_top.u_sites.watch_journal_word(32'(slot));
-          for (int step = 0; step < 24; step++) begin
-            if (answer_cycle == 0 && srr_tb_top.dut_core_axi_rsp[port].r_valid &&
-                srr_tb_top.dut_core_axi_req[port].r_ready) begin
-              answer_cycle = srr_tb_top.cycle;
+        // A closing entry that the block holds unvalidated, preferably the word of the load in
+        // flight, else the first word of the newest pair, which the program loads next
+        presented = srr_tb_top.dut_core_axi_req[port].ar_valid;
+        slot = -1;
+        entry_index = -1;
+        newest = '0;
+        foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+          if (int'(srr_tb_top.u_model.journal[ctx][index].state) == EntryOpen &&
+            !srr_tb_top.u_model.journal[ctx][index].device) begin
+            newest = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+          end
+        end
+        for (int pass = 0; pass < 2 && slot < 0; pass++) begin
+          foreach (srr_tb_top.u_model.journal[ctx][index]) begin
+            logic [31:0] word;
+            int candidate;
+            bit wanted;
+            if (slot >= 0 || int'(srr_tb_top.u_model.journal[ctx][index].state) != EntryOpen ||
+              srr_tb_top.u_model.journal[ctx][index].device) begin
+              continue;
             end
-            @(negedge srr_tb_top.clk);
-            waited++;
-            track_port_load(port, load_open, load_word, load_cycle, store_cycle);
-            if (access_cycle == 0 && srr_tb_top.u_sites.journal_word_read()) begin
-              access_cycle = srr_tb_top.cycle - 1;
-              access_kind  = "read";
-            end else if (access_cycle == 0 && srr_tb_top.u_sites.journal_word_rewritten()) begin
-              access_cycle = srr_tb_top.cycle - 1;
-              access_kind  = "write";
+            word = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
+            if (pass == 0) begin
+              wanted = (load_open && load_word == word) ||
+                (presented && {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00} == word);
+            end else begin
+              wanted = word + 32'd4 == newest;
+            end
+            candidate = slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][index].position, word);
+            if (wanted && candidate >= 0 && !srr_tb_top.u_sites.entry_validated(candidate)) begin
+              slot = candidate;
+              entry_index = index;
+              address = word;
+              expected = srr_tb_top.u_model.journal[ctx][index].data;
             end
           end
-          srr_tb_top.u_sites.unwatch_journal_word();
+        end
+        if (slot < 0) begin
+          continue;
+        end
+        attempts++;
+        setup_tries++;
+
+        // Flip, then wait for the first access to the row or for the validate
+        if (bits == 2) begin
+          forbid_from(ctx, entry_index);
+        end
+        srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+        srr_tb_top.u_sites.watch_journal_word(32'(slot));
+        flipped_slot = slot;
+        flip_cycle = srr_tb_top.cycle;
+        validated = 1'b0;
+        for (int step = 0; step < 64 && !validated; step++) begin
+          @(negedge srr_tb_top.clk);
+          waited++;
+          track_port_load(port, load_open, load_word, load_cycle, store_cycle);
+          if (srr_tb_top.u_sites.journal_word_read()) begin
+            reached = 1'b1;
+            read_cycle = srr_tb_top.cycle - 1;
+            break;
+          end
+          if (srr_tb_top.u_sites.journal_word_rewritten()) begin
+            break;
+          end
+          validated = srr_tb_top.u_sites.entry_validated(slot);
+        end
+        if (reached) begin
+          break;
+        end
+
+        // Not read in the window: take the flip back before the drain can read the word
+        srr_tb_top.u_sites.unwatch_journal_word();
+        if (srr_tb_top.u_sites.journal_word_rewritten()) begin
+          rewritten++;
+        end else begin
+          srr_tb_top.u_sites.flip_journal_word(32'(slot), mask);
+          unread++;
+        end
+        forbidden_armed = 1'b0;
+        if (setup_tries <= ReportedTries) begin
           srr_tb_top.u_tests.note($sformatf(
-                                  "%s: try %0d, next access to the row: %s in cycle %0d, load answered in cycle %0d",
+                                  "%s: try %0d missed, VP in cycle %0d, last store in cycle %0d, load of %08x accepted in cycle %0d%s, entry %0d (%08x) %s in cycle %0d",
                                   what,
                                   attempts,
-                                  access_kind,
-                                  access_cycle,
-                                  answer_cycle
+                                  flip_cycle,
+                                  store_cycle,
+                                  load_word,
+                                  load_cycle,
+                                  load_open ? " and waiting" : "",
+                                  slot,
+                                  address,
+                                  validated ? "validated with no access" : "written again or not validated",
+                                  srr_tb_top.cycle - 1
                                   ));
+
+          // Report the next access to the row and the answer of the load, to show how far the
+          // read missed the window
+          begin
+            longint unsigned access_cycle;
+            longint unsigned answer_cycle;
+            string access_kind;
+            access_cycle = 0;
+            answer_cycle = 0;
+            access_kind  = "no access";
+            srr_tb_top.u_sites.watch_journal_word(32'(slot));
+            for (int step = 0; step < 24; step++) begin
+              if (answer_cycle == 0 && srr_tb_top.dut_core_axi_rsp[port].r_valid &&
+                srr_tb_top.dut_core_axi_req[port].r_ready) begin
+                answer_cycle = srr_tb_top.cycle;
+              end
+              @(negedge srr_tb_top.clk);
+              waited++;
+              track_port_load(port, load_open, load_word, load_cycle, store_cycle);
+              if (access_cycle == 0 && srr_tb_top.u_sites.journal_word_read()) begin
+                access_cycle = srr_tb_top.cycle - 1;
+                access_kind  = "read";
+              end else if (access_cycle == 0 && srr_tb_top.u_sites.journal_word_rewritten()) begin
+                access_cycle = srr_tb_top.cycle - 1;
+                access_kind  = "write";
+              end
+            end
+            srr_tb_top.u_sites.unwatch_journal_word();
+            srr_tb_top.u_tests.note($sformatf(
+                                    "%s: try %0d, next access to the row: %s in cycle %0d, load answered in cycle %0d",
+                                    what,
+                                    attempts,
+                                    access_kind,
+                                    access_cycle,
+                                    answer_cycle
+                                    ));
+          end
         end
       end
     end
     srr_tb_top.u_tests.check(reached, $sformatf(
-                             "%s: no load read a flipped closing entry before its validate in %0d tries over %0d VPs (%0d validated unread, %0d written again), case not reached",
+                             "%s: no load read a flipped closing entry before its validate in %0d tries with %0d memory setups (%0d validated unread, %0d written again), case not reached",
                              what,
                              attempts,
-                             vps,
+                             MemorySetups,
                              unread,
                              rewritten
                              ));

@@ -15,7 +15,7 @@
   addi t2, t2, 13
   .endm
 
-  # The third store lands in the bank of the first, and the load reads the second
+  # The load reads the first word of three, whose entry has landed by the time it is looked up
   .macro close_triple gap, offset
   sw t2, \offset(a0)
   sw t0, \offset + 4(a0)
@@ -23,7 +23,7 @@
   .rept \gap
   nop
   .endr
-  lw t1, \offset + 4(a0)
+  lw t1, \offset(a0)
   add s0, s0, t1
   addi t0, t0, 11
   addi t2, t2, 13
