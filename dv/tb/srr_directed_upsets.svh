@@ -871,7 +871,7 @@ task automatic test_close_window_error();
   end
 endtask
 
-// Forced VPs behind the stores of one port, and the VPs of the start-up code
+// VPs of the start-up code, and missed tries reported in full
 localparam int unsigned StartupVps = 8;
 localparam int unsigned ReportedTries = 6;
 
@@ -880,6 +880,8 @@ localparam int unsigned ReportedTries = 6;
 localparam int unsigned MemorySetups = 3;
 localparam int unsigned SetupLatencies[MemorySetups] = '{40, 150, 40};
 localparam int unsigned SetupReadyPercents[MemorySetups] = '{100, 100, 50};
+
+// Forced VPs behind the stores of one port
 bit close_force_stop;
 bit close_force_running;
 
@@ -1191,7 +1193,6 @@ task automatic test_close_window_load(input srr_mode_e mode);
       while (!reached && waited < WaitLimit && (srr_tb_top.at_halt & srr_tb_top.running_cores()) == 0) begin
         int slot;
         int entry_index;
-        logic [31:0] newest;
         bit validated;
         bit presented;
         @(negedge srr_tb_top.clk);
@@ -1206,17 +1207,10 @@ task automatic test_close_window_load(input srr_mode_e mode);
         end
 
         // A closing entry that the block holds unvalidated, preferably the word of the load in
-        // flight, else the first word of the newest pair, which the program loads next
+        // flight, else the oldest one, which is the word that the program loads next
         presented = srr_tb_top.dut_core_axi_req[port].ar_valid;
         slot = -1;
         entry_index = -1;
-        newest = '0;
-        foreach (srr_tb_top.u_model.journal[ctx][index]) begin
-          if (int'(srr_tb_top.u_model.journal[ctx][index].state) == EntryOpen &&
-            !srr_tb_top.u_model.journal[ctx][index].device) begin
-            newest = {srr_tb_top.u_model.journal[ctx][index].word_addr, 2'b00};
-          end
-        end
         for (int pass = 0; pass < 2 && slot < 0; pass++) begin
           foreach (srr_tb_top.u_model.journal[ctx][index]) begin
             logic [31:0] word;
@@ -1231,7 +1225,7 @@ task automatic test_close_window_load(input srr_mode_e mode);
               wanted = (load_open && load_word == word) ||
                 (presented && {srr_tb_top.dut_core_axi_req[port].ar.addr[31:2], 2'b00} == word);
             end else begin
-              wanted = word + 32'd4 == newest;
+              wanted = 1'b1;
             end
             candidate = slot_of_entry(ctx, srr_tb_top.u_model.journal[ctx][index].position, word);
             if (wanted && candidate >= 0 && !srr_tb_top.u_sites.entry_validated(candidate)) begin
@@ -1300,8 +1294,8 @@ task automatic test_close_window_load(input srr_mode_e mode);
                                   srr_tb_top.cycle - 1
                                   ));
 
-          // Report the next access to the row and the answer of the load, to show how far the
-          // read missed the window
+          // Report the next access to the row, a read by the load or the drain, and the answer of
+          // the load
           begin
             longint unsigned access_cycle;
             longint unsigned answer_cycle;

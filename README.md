@@ -488,7 +488,7 @@ as KNOWN without failing.
 | `parity_drain_wait` | failing test | A parity input raised while a context waits for the drain of a DRAIN handshake (after its drain VP, cores halted, entries left) is logged and counted in ERR_COUNT, but the sequencer classes an error as a rollback only while the context runs or restores, so it neither rolls back nor escalates. Held high, every report stops the drain. In lockstep and in split mode the block then issued no AW for 1,000 cycles, never set STATUS.DRAINED and never requested a reset, where the Retry limit section allows at most RETRY_LIMIT + 1 errors before an escalation and the Drain handshake section recovers an error first. A single pulse in that state is logged and nothing else happens. The fault is older than the unmasked parity inputs, because the commit squash is low in that state (`doc/design_review.rst`, R29) |
 | Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
 | Open tag error behind a waiting close | weakness found by reasoning | A tag error of an open entry is reported in every cycle until the journal applies the discard, and a discard that meets a waiting epoch close is applied only in the cycle after the close. If the close still waits for stores of the closing epoch when the abort ends (in split mode the restore begins 3 cycles after the flag), the later reports restart the restore and count toward RETRY_LIMIT, so one upset is counted more than once, against the Retry limit section. A fix would have the journal report its pending discard to the sequencer and the abort last until the discard has been applied. No run has shown the case |
-| Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
+| Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
 | Closing tag error rewritten before its repair | weakness found by reasoning | A tag error in an entry of the closing epoch is repaired, but the repair takes one entry at a time. If it is still busy with another entry, or its last outcome still waits to be reported, when a store of the closing epoch lands in the flipped entry, the landing writes the fields and check bits again and the error ends with nothing logged. The data is then correct. It needs two upsets within a few cycles, and no test places them |
 | ERR_ADDR of a commit mismatch | not tested | The Error log section gives the PC of core 0's record of the compared pair, or of core 1's record when core 0 presents none, and the commit interface logs it. No test reads ERR_ADDR after a commit mismatch |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
