@@ -796,6 +796,18 @@ module srr_directed_tests;
       fork
         test_close_window_error();
       join
+      "close_window_lockstep":
+      fork
+        test_close_window_lockstep();
+      join
+      "close_window_load_lockstep":
+      fork
+        test_close_window_load(MODE_LOCKSTEP);
+      join
+      "close_window_load_split":
+      fork
+        test_close_window_load(MODE_SPLIT);
+      join
       "parity_drain_wait":
       fork
         test_parity_drain_wait();

@@ -507,7 +507,7 @@ as KNOWN without failing.
 | `parity_drain_wait` | failing test | The block now handles the case as the Requests while a context does not run section gives it (R29): in both held variants the error is logged and counted, no abort rises and STATUS.DRAINED comes. The pulsed lockstep variant fails on the reference model, which sets a 48-cycle restart deadline for every parity flag, also for a context that waits for its drain |
 | `abort_log_first` | failing test | The sequencer holds a rollback's own report until its abort ends, but logs a report flagged during the abort at once, so the log keeps the later error and drops the first (R30 of `doc/design_review.rst`). With a commit mismatch in lockstep and a parity error flagged 1 or 3 cycles after it, ERR_INFO holds cause 3 and ERR_ADDR 0 instead of cause 1 and core 0's PC. The variant with the parity error in the last cycle of the abort passes |
 | Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
-| Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
+| Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
 | Recovery time of errors flagged inside the block | measured from the discard | For journal ECC, tag check and pending-store errors the ports show no flag, so `make recovery` counts from the discard event, a cycle or two after the flag |
