@@ -12,6 +12,11 @@ FORMAL_SRC   := $(FORMAL_DIR)/srr_formal_tracker.sv $(FORMAL_DIR)/srr_fifo_forma
                 $(FORMAL_DIR)/srr_hsiao_dec_formal.sv $(FORMAL_DIR)/srr_drain_journal_model.sv \
                 $(FORMAL_DIR)/srr_drain_formal.sv $(FORMAL_DIR)/srr_formal_sim.sv
 
+# A proof ends at its depth or when abc pdr decides it, so the wall-clock limit only ends a hung
+# solver. It is set far above the slowest task, journal_split, which took 216 s of CPU time on a
+# heavily loaded machine.
+FORMAL_TIMEOUT ?= 2400
+
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_COVERS))
 
 formal: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_COVERS)) formal-sim
@@ -23,7 +28,9 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "formal: running $*"
 	@rm -rf $(BUILD)/formal/$*
-	cd $(FORMAL_DIR) && sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* > /dev/null 2>&1 || true
+	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* \
+	  > /dev/null 2>&1 || \
+	  { [ $$? -ne 124 ] || echo "formal: $* stopped by the wall-clock limit of $(FORMAL_TIMEOUT) s"; }
 	@grep -q '^PASS' $(BUILD)/formal/$*/status || \
 	  { echo "formal: $* did not pass"; tail -5 $(BUILD)/formal/$*/logfile.txt; exit 1; }
 	@echo "formal: $* passed, $$(grep -o 'engine_0 ([a-z0-9 ]*) returned [A-Za-z]*' \
@@ -35,7 +42,9 @@ $(addprefix formal-,$(FORMAL_COVERS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@echo "formal: running $*"
 	@rm -rf $(BUILD)/formal/$*
-	cd $(FORMAL_DIR) && sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* > /dev/null 2>&1 || true
+	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* srr_proofs.sby $* \
+	  > /dev/null 2>&1 || \
+	  { [ $$? -ne 124 ] || echo "formal: $* stopped by the wall-clock limit of $(FORMAL_TIMEOUT) s"; }
 	@sed -n 's/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: \(.*\)$$/formal: $* reached \2 at cycle \1/p' \
 	  $(BUILD)/formal/$*/logfile.txt
 	@sed -n 's/.*Unreached cover statement at [a-z_]*: \(.*\)$$/formal: $* did not reach \1/p' \
@@ -54,5 +63,5 @@ $(FORMAL_SIM): $(FORMAL_RTL) $(FORMAL_SRC) $(FORMAL_DIR)/srr_formal_defs.svh
 
 formal-sim: $(FORMAL_SIM)
 	@echo "formal: concurrent SVA of the proofs on random stimulus"
-	set -o pipefail; $(FORMAL_SIM) | tee $(BUILD)/formal/sim.log
+	set -o pipefail; timeout $(FORMAL_TIMEOUT) $(FORMAL_SIM) | tee $(BUILD)/formal/sim.log
 	@grep -q '^formal_sim: PASS' $(BUILD)/formal/sim.log

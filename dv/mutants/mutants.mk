@@ -2,7 +2,9 @@
 
 MUTANTS_TABLE   := dv/mutants/mutants.tsv
 MUTANTS_BUILD   := $(BUILD)/mutants
-MUTANTS_TIMEOUT ?= 1800
+# A mutated bench still stops at its own cycle watchdog, so the wall-clock limit only ends a hung
+# build or run. It matches the limit of an unmutated unit, whose build and run it repeats.
+MUTANTS_TIMEOUT ?= $(UNIT_TIMEOUT)
 MUTANTS_IDS     := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 }' $(MUTANTS_TABLE))
 MUTANTS_RESULTS := $(addprefix $(MUTANTS_BUILD)/,$(addsuffix .result,$(MUTANTS_IDS)))
 

@@ -9,6 +9,7 @@ module srr_checkpoint_tb;
   localparam int RestartAge = FirstBeatAge + RestoreBeats;
   localparam int LockstepRestartAge = RestartAge + StaggerCycles;
   localparam int Idle = -1;
+  localparam int WatchdogCycles = 200_000;
 
   logic                                clk;
   logic                                rst_n;
@@ -814,6 +815,12 @@ module srr_checkpoint_tb;
     if (failures == 0) $display("checkpoint: PASS");
     else $display("checkpoint: FAIL, %0d failures", failures);
     $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "checkpoint: FAIL, watchdog expired after %0d cycles", WatchdogCycles);
   end
 
 endmodule

@@ -10,6 +10,7 @@ module srr_drain_tb;
   localparam int unsigned DeviceBit = 29;
   localparam int unsigned CodeDataLow = JournalCheckWidth;
   localparam int unsigned TimeoutCycles = 200000;
+  localparam int unsigned WatchdogCycles = 1_000_000;
 
   logic                                      clk;
   logic                                      rst_n;
@@ -1063,6 +1064,12 @@ module srr_drain_tb;
       $display("drain: FAIL");
     end
     $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "drain: FAIL, watchdog expired after %0d cycles", WatchdogCycles);
   end
 
 endmodule

@@ -7,6 +7,7 @@ module srr_regmap_tb;
   import srr_pkg::*;
 
   localparam int unsigned NumOffsets = 1024;
+  localparam int unsigned WatchdogCycles = 50_000;
 
   logic clk;
   logic rst_n;
@@ -146,6 +147,12 @@ module srr_regmap_tb;
     $display("regmap: %0d offsets read", NumOffsets);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "regmap: FAIL, watchdog expired after %0d cycles", WatchdogCycles);
   end
 
 endmodule
