@@ -7,7 +7,12 @@ DV_SIM       := $(DV_SIM_DIR)/Vsrr_tb_top
 DV_RUN       := $(DV_BUILD)/run
 DV_CASE_DIR  := dv/tests/cases
 DV_TEST_LIST := dv/tb/tests.list
-DV_TIMEOUT   ?= 900
+
+# Every run stops itself at the bench's cycle watchdog (+timeout), so the wall-clock limit only
+# ends a hung simulator. It must stay above the time the watchdog needs on a slow, loaded 2-core
+# machine. The default of 2,000,000 cycles takes about 850 s of CPU time under load, and a run
+# there may get less than half a core.
+DV_TIMEOUT   ?= 3600
 
 # Programs, each linked for both windows
 RISCV_PREFIX ?= riscv64-unknown-elf-
@@ -111,10 +116,15 @@ DV_RESULTS := $(addprefix $(DV_RUN)/,$(addsuffix .result,$(DV_TESTS)))
 $(DV_RESULTS): $(DV_RUN)/%.result: $(DV_SIM) dv-programs dv-golden dv-force
 	@mkdir -p $(DV_RUN)
 	@args=$$(sed -e 's/#.*//' $(DV_TEST_LIST) | awk '$$1 == "$*" { $$1 = ""; print }'); \
-	  began=$$(date +%s); \
-	  (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args \
-	    +verilator+coverage+file+$(DV_RUN)/$*.dat > $(DV_RUN)/$*.log 2>&1); \
-	  took="$$(( $$(date +%s) - began )) s"; \
+	  TIMEFORMAT='%R %U %S'; \
+	  { time (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args \
+	    +verilator+coverage+file+$(DV_RUN)/$*.dat > $(DV_RUN)/$*.log 2>&1); } 2> $(DV_RUN)/$*.time; \
+	  status=$$?; \
+	  took=$$(awk '{ printf "%.0f s, %.0f s CPU", $$1, $$2 + $$3 }' $(DV_RUN)/$*.time); \
+	  if [ $$status -eq 124 ]; then \
+	    echo "dv: stopped by the wall-clock limit of $(DV_TIMEOUT) s" >> $(DV_RUN)/$*.log; \
+	    took="$$took, wall-clock limit"; \
+	  fi; \
 	  if grep -q "^[0-9]* passed, 0 failed$$" $(DV_RUN)/$*.log; then \
 	    echo "PASS $* ($$took)"; \
 	  elif grep -q "^$*[[:space:]]" $(DV_KNOWN); then \
