@@ -88,7 +88,8 @@ $(DV_CASES)/%.golden: $(DV_CASES)/%.elf
 
 # Simulator. The files that hold only test processes are compiled as slow code, without
 # optimization. They are half of the C++ and most of its compile time at -Os, and a run spends
-# well under 1% of its time in them.
+# well under 1% of its time in them. The rest stays at Verilator's -Os, because at -O1 the C++
+# built in 12 instead of 16 CPU minutes but a run took 36% longer.
 $(DV_SIM): $(RTL_F) $(SVA_F) $(RTL_SRC) $(SVA_SRC) $(DV_TB_SRC) $(DV_TB_INC)
 	@mkdir -p $(DV_SIM_DIR)
 	@echo "dv: building the testbench with Verilator"

@@ -87,76 +87,6 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 unit testbenches passing, 54 of the 56 top-level runs passing and the other two listed as known
 failures, the seven proofs passing, the coverage above its targets, and all 30 mutant rows killed.
 
-### CI time
-
-Before the changes below, `time .ci/run` on a clean clone with an empty `HOME`, on an otherwise
-idle 8-core machine, took 24 minutes 11 seconds of wall time and 147 minutes of CPU time (143.6
-user, 3.9 system).
-
-The table gives the CPU time of every target, taken with `/usr/bin/time` on each recipe of
-`make JOBS=2 lint elab test mutants formal coverage` in a fresh build folder with an empty
-`ccache`. The machine was shared with other builds and ran about 20 processes on its 8 cores.
-Under that load a process takes more CPU time than on an idle machine, and repeated runs scatter
-(one `matmul_lockstep` run took 33 s, 39 s, 40 s and 42 s), so compare the two columns with each
-other and not with the idle figure above. A target that did not change was measured once. The
-measurement was stopped after 15 of the 56 top-level runs. Two of them, `programs_lockstep` and
-`programs_split`, reached the 900-second wall-time limit of a run (`DV_TIMEOUT`) under that load
-after 264 and 325 CPU seconds and failed, and they are not counted in the table.
-
-| Target | Before, CPU min | After, CPU min | Measured by |
-|---|---:|---:|---|
-| Lint | 0.8 | unchanged | `make lint` |
-| Elaboration at both sizes | 0.3 | unchanged | `make elab` |
-| Unit testbenches | 11.8 | 10.9 | `make unit-test` |
-| Of which the tag self-test bench | 2.4 | 1.6 | `make unit-tagselftest` |
-| 30 mutant rows | 10.7 | unchanged | `make mutants` |
-| Seven proofs and their SVA run | 10.0 | unchanged | `make formal` |
-| Programs and golden state | 0.5 | unchanged | `make dv-programs dv-golden` |
-| Top-level bench, Verilator | 6.4 | unchanged | `make dv-sim` |
-| Top-level bench, C++ | 38.2 | 14.2 | `make dv-sim` |
-| Top-level runs, 13 of 56 | 14.8 | unchanged | `make top-test` |
-
-These changes made the same checks cheaper:
-
-- The files of the top-level bench that hold only test processes are compiled as Verilator's
-  slow code, without optimization. `scripts/cold_processes.sh` moves them from the fast to the
-  slow class list after Verilator has run. They are 62 of the bench's 274 files and 36 of its
-  71 MB of C++. At `-Os` they took 1,662 of the 2,274 CPU seconds spent in the compiler, and at
-  `-O0` they take 245. The largest (5 MB) holds `model_selftest`, with the reference model's
-  drain check inlined eight times, and took 392 s at `-Os` and takes 16 s at `-O0`. A profile of `matmul_lockstep` (`perf record`) puts 0.24% of the
-  run in these processes, and the run prints the same log and writes the same coverage file as
-  with the old build. Every other file is compiled as before.
-- The tag self-test bench is compiled with `-O0`, like the other unit benches whose run is short.
-  Its two builds take 62 s less and its runs 9 s more. The after figure leaves out the 19 s of
-  Verilator's runtime library, which that run compiled with an empty `ccache` and `.ci/run` takes
-  from the cache.
-- The journal testbench runs its cycle body (`step`) in a process of its own. Verilator inlines
-  every task into each of its callers, and the body reached the main `initial` block through
-  dozens of nested calls, so the model came to 257 MB of C++ and took 21 CPU minutes to build. It
-  is now 18 MB and takes 1.5 minutes, and with seed 1 it prints the same lines as before.
-- The unit testbenches whose run takes a second or less are compiled with `-O0`, and the journal
-  and forwarding testbenches with `-O1`, instead of Verilator's default `-Os`.
-- The unit testbenches are built with `-fno-dfg`, and a mutant row builds its testbench with the
-  unit's own flags. Verilator's DFG pass renumbers its temporaries after any change to the RTL,
-  which changes every object. Without it a mutant build changes only a few files, and `ccache`
-  serves the rest from the unit's own build. The 30 rows took about 6 CPU minutes after this
-  change, where the six journal rows alone had taken more than 48.
-
-The drain proof was also run with `abc bmc3` in place of smtbmc with yices. The first 14 of its
-16 steps took 124 s and the next had not finished two minutes later, where yices took 247 s for
-the whole proof in the same measurement, so the engine was kept.
-
-The changes save 24.9 CPU minutes under the load above. On an idle machine the same work takes
-less CPU time (the Verilator front end of the top-level bench took 383 s here and about 250 s
-there), so the saving there is estimated at 16 to 21 minutes, and a whole run at 126 to 131 CPU
-minutes. On 2 cores the run is bound by CPU time from its start, because the Verilator front end
-of the top-level bench runs on one core beside the unit benches, lint, the mutant rows and the
-proofs, and only the last top-level runs and the coverage merge form a serial tail of a few
-minutes. A 2-core run is therefore estimated at 65 to 70 minutes of wall time, plus the package
-installation. On 8 cores the `-Os` compile of the 5 MB file was on the serial path, between the
-Verilator front end and the first top-level run, so the 8-core wall time should fall by a few
-minutes as well. Neither figure has been measured after the changes.
-
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
 `build/fault` made with `python3.13` (set `FAULT_PYTHON` to use another interpreter).
@@ -165,6 +95,56 @@ Spike is not served by any package registry here. QEMU's RV32 system emulator st
 `scripts/golden.py` runs each program on `qemu-system-riscv32` under gdb until its `halt` symbol
 and writes the registers and the program's data region, which the testbench compares at the end
 of every program run.
+
+A test ends at its own cycle watchdog or at the end of a bounded stimulus loop, and that
+decides its result. The wall-clock limits below only stop a hung process, and a run that
+reaches one fails. Each lies far above the slowest run of its kind measured on a loaded machine,
+so that a slow 2-core machine stays clear of it. `make top-test` prints the wall and CPU time of
+every run.
+
+| Limit | Value | Applies to | Slowest measured |
+|---|---:|---|---|
+| `DV_TIMEOUT` | 3,600 s | One top-level run | `programs_split`, 1,173 s wall, 504 s CPU |
+| `UNIT_TIMEOUT` | 1,800 s | Build and run of one unit testbench | journal, 263 s wall, 187 s CPU |
+| `MUTANTS_TIMEOUT` | 1,800 s | Build and run of one mutant row | as the unit it mutates |
+| `FORMAL_TIMEOUT` | 2,400 s | One SymbiYosys task, and the SVA run | `journal_split`, 216 s CPU |
+| `scripts/golden.py` | 120 s | One QEMU run of a program | 3 s wall |
+
+### CI time
+
+`.ci/run` must pass within 120 minutes on a 2-core machine and aims at 30 minutes on 8 cores.
+On 2 cores it is bound by CPU time, so the table gives CPU time. Unless the last column says
+otherwise, the figures were taken with `JOBS=2` in a fresh build folder with an empty `ccache`,
+on an 8-core machine shared with other builds at a load average of 15 to 30. Under that load a
+process takes more CPU time than on an idle machine, and repeated runs differ by up to a quarter.
+
+| Work | CPU time | Measured by |
+|---|---:|---|
+| Whole `.ci/run`, idle 8-core machine | 147 min, 24 min 11 s wall | `time .ci/run` on a clean clone with an empty `HOME`, before the present build flags of the unit and top-level benches |
+| Lint | 0.8 min | `make lint` under `/usr/bin/time`, earlier measurement |
+| Elaboration at both sizes | 0.3 min | `make elab` under `/usr/bin/time`, earlier measurement |
+| Ten unit testbenches, build and run | 10.8 min | `make unit-<name>` under `/usr/bin/time`, one unit at a time |
+| Of which the journal and the tag self-test | 3.1 min, 1.9 min | as above |
+| Programs and golden state | 0.6 min | `make dv-programs dv-golden` under `/usr/bin/time` |
+| Top-level bench, Verilator | 6.6 min | Verilator's own report in `make dv-sim` |
+| Top-level bench, C++ | 16.3 min | `make dv-sim` under `/usr/bin/time`, less the two lines above |
+| Top-level runs, 55 of 60 | 97.3 min | the times `make top-test` prints |
+| Longest top-level runs | `programs_split` 504 s, `vp_error` 381 s, `programs_lockstep` 363 s, `reset_traffic` 346 s, `random` 330 s | as above |
+| 30 mutant rows | 6.2 min | `make mutants` on a clean clone, earlier measurement (`dv/mutants/README.md`) |
+| Proofs, cover tasks and SVA run | about 16 min | `make -j2 formal` and the two `journal_wrap` tasks, earlier measurement ("Proofs") |
+
+A top-level run costs about 0.42 ms of CPU time per cycle. A profile of `crc_lockstep` (`perf
+record`) puts 16% of it in reads of the 772 signals that the bench can force (the journal tag
+fields and checkpoint slots of the upset sites, and the port and APB drivers), because Verilator
+checks for a force on every read of such a signal. Compiling the fast code of the bench at `-O1`
+instead of `-Os` shortened its C++ build to 11.8 CPU minutes, but `matmul_lockstep` then took
+51 s instead of 37 s, so the bench stays at `-Os`.
+
+No whole `.ci/run` has been timed on 2 cores, or on any machine since the build flags of the
+unit and top-level benches changed. The targets above add up to about 155 CPU minutes. Left out
+are five top-level runs that had not finished when the measurement ended (`close_window_error`,
+`device_behind_store`, `drain_behind_store`, `parity_drain_wait` and `tag_repair_fail`) and the
+coverage merge, which has not been timed.
 
 ## Proofs
 
@@ -505,7 +485,7 @@ as KNOWN without failing.
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
-| CI time on 2 cores | not measured | Estimated at 65 to 70 minutes of wall time from 126 to 131 CPU minutes (`time .ci/run`, see "CI time"), within the 120-minute limit. The top-level runs take most of it, and no run on 2 cores has been made |
+| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The targets measured under load (see "CI time") take about 155 CPU minutes, so 2 cores need at least 78 minutes of wall time. Five top-level runs and the coverage merge are not in that sum, and the top-level runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
