@@ -128,7 +128,7 @@ process takes more CPU time than on an idle machine, and repeated runs differ by
 | Programs and golden state | 0.6 min | `make dv-programs dv-golden` under `/usr/bin/time` |
 | Top-level bench, Verilator | 6.6 min | Verilator's own report in `make dv-sim` |
 | Top-level bench, C++ | 16.3 min | `make dv-sim` under `/usr/bin/time`, less the two lines above |
-| Top-level runs, 55 of 60 | 97.3 min | the times `make top-test` prints |
+| Top-level runs, all 60 | 101.8 min | the times `make top-test` prints |
 | Longest top-level runs | `programs_split` 504 s, `vp_error` 381 s, `programs_lockstep` 363 s, `reset_traffic` 346 s, `random` 330 s | as above |
 | 30 mutant rows | 6.2 min | `make mutants` on a clean clone, earlier measurement (`dv/mutants/README.md`) |
 | Proofs, cover tasks and SVA run | about 16 min | `make -j2 formal` and the two `journal_wrap` tasks, earlier measurement ("Proofs") |
@@ -141,10 +141,8 @@ instead of `-Os` shortened its C++ build to 11.8 CPU minutes, but `matmul_lockst
 51 s instead of 37 s, so the bench stays at `-Os`.
 
 No whole `.ci/run` has been timed on 2 cores, or on any machine since the build flags of the
-unit and top-level benches changed. The targets above add up to about 155 CPU minutes. Left out
-are five top-level runs that had not finished when the measurement ended (`close_window_error`,
-`device_behind_store`, `drain_behind_store`, `parity_drain_wait` and `tag_repair_fail`) and the
-coverage merge, which has not been timed.
+unit and top-level benches changed. The targets above add up to about 160 CPU minutes. The
+coverage merge has not been timed.
 
 ## Proofs
 
@@ -485,7 +483,7 @@ as KNOWN without failing.
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
-| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The targets measured under load (see "CI time") take about 155 CPU minutes, so 2 cores need at least 78 minutes of wall time. Five top-level runs and the coverage merge are not in that sum, and the top-level runs take most of it |
+| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The targets measured under load (see "CI time") take about 160 CPU minutes, so 2 cores need at least 80 minutes of wall time. The top-level runs take most of it, and the coverage merge is not in the sum |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
