@@ -156,11 +156,12 @@ selftest-coverage: fault-tools
 	  dv/tests/cases/selftest_patterns.txt \
 	  dv/tests/cases/tag_selftest_steps.txt | tee $(BUILD)/fault/coverage.log
 
-# Synthesis and layout (outside CI)
+# Synthesis and layout (outside CI). The flow runs serially, because under parallel make its
+# synthesis rule starts Yosys once for each of its two targets, and its floorplan rules miss a
+# dependency.
 synth:
-	$(MAKE) -C syn synth BUILD=$(BUILD)/syn
+	$(MAKE) -j1 -C syn synth BUILD=$(BUILD)/syn
 
-# The flow's floorplan rules miss a dependency and fail under parallel make
 pnr:
 	$(MAKE) -j1 -C syn pnr BUILD=$(BUILD)/pnr
 
