@@ -64,7 +64,7 @@ echo "synth: worst setup slack at the slow corner ${wns} ns (report $timing)"
 grep -E '^Startpoint|^Endpoint|slack \(' "$timing" | head -30 | sed 's/^/synth: /'
 
 # Print the worst path of each named group of timing.tcl
-for group in open_tag_vp_hold tag_selftest_write; do
+for group in open_tag_vp_hold tag_selftest_write tag_check_inflight; do
   slack=$(awk -v group="$group" '
     $0 == "timing: group " group { found = 1; next }
     found && /^timing: group/ { exit }

@@ -28,3 +28,6 @@ proc report_group {name args} {
 report_group open_tag_vp_hold -through [get_nets journal_seq_decode_busy*]
 report_group tag_selftest_write -from [get_pins u_journal/u_tag_selftest/*/CLK] \
   -to [get_pins -hierarchical u_journal/u_tags/g_fields*check_field_q*/D]
+report_group tag_check_inflight \
+  -from [get_pins -hierarchical u_journal/u_tags/g_fields*_field_q*/CLK] \
+  -to [get_pins -hierarchical u_journal/u_inflight/*_q*/D]
