@@ -62,6 +62,7 @@ module srr_journal_inflight
 
   logic           [Depth-1:0]            hit;
   logic           [Depth-1:0]            newest;
+  logic           [Depth-1:0]            candidate_entry;
   logic           [Depth-1:0]            free_entry;
 
   // Match the request against normal stores of its ring
@@ -114,12 +115,14 @@ module srr_journal_inflight
   // Pick the lowest free entry
   always_comb begin
     allocate_index_o = '0;
+    candidate_entry = '0;
     free_entry = '0;
     for (int entry = int'(Depth) - 1; entry >= 0; entry--) begin
       if (!valid_q[entry]) begin
         allocate_index_o = IndexWidth'(entry);
       end
     end
+    candidate_entry[allocate_index_o] = !valid_q[allocate_index_o];
     free_entry[allocate_index_o] = allocate_i;
   end
 
@@ -156,15 +159,19 @@ module srr_journal_inflight
         mask_q[finalize_index_i]  <= finalize_mask_i;
       end
       for (int entry = 0; entry < int'(Depth); entry++) begin
-        if (free_entry[entry]) begin
-          valid_q[entry] <= 1'b1;
+        // Load the request into the free entry whether or not it is allocated. The accept comes
+        // late from the tag checks, and the fields of an entry are read only while it is valid.
+        if (candidate_entry[entry]) begin
           ring_q[entry] <= allocate_ring_i;
           device_q[entry] <= allocate_device_i;
-          final_q[entry] <= 1'b0;
           word_addr_q[entry] <= allocate_word_addr_i;
           strb_q[entry] <= allocate_strb_i;
-          mask_q[entry] <= '0;
           data_q[entry] <= allocate_data_i;
+        end
+        if (free_entry[entry]) begin
+          valid_q[entry] <= 1'b1;
+          final_q[entry] <= 1'b0;
+          mask_q[entry]  <= '0;
           for (int other = 0; other < int'(Depth); other++) begin
             older_q[other][entry] <= valid_q[other] && (other != entry);
             older_q[entry][other] <= 1'b0;

@@ -41,6 +41,9 @@ module srr_journal_checker
     input logic intake_store,
     input logic intake_ring,
     input logic inflight_full,
+    input logic [InflightDepth-1:0] inflight_valid,
+    input logic match_base_wait,
+    input srr_inflight_index_t match_base_entry,
     input logic match_valid,
     input logic match_ring,
     input logic match_store_go,
@@ -153,6 +156,12 @@ module srr_journal_checker
   a_store_table_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     intake_keep && intake_store |-> !inflight_full);
+
+  // The in-flight table loads a request into its free entry before the accept is known, so a
+  // store may read its base there only while the base entry is valid
+  a_base_entry_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    match_base_wait |-> inflight_valid[match_base_entry]);
 
   // Lookup handshake holds until forwarding takes the load; a tag repair may pause it. The open
   // slot and mask follow the live tags, as the match vector's other classes do in forwarding, and
