@@ -246,7 +246,9 @@ cycle in which it takes the request from the head of a port queue.
      - The word address is compared with all written tags of the request's ring, and the
        in-flight store table is searched for the same word. A store takes a free entry of the
        in-flight table here. While the table (4 entries) is full, stores are not taken. The match
-       vector is registered.
+       vector is registered. The picked request is written into the lowest free entry in every
+       cycle, and only the entry's valid bit waits for the accept, because the accept depends on
+       the tag checks and comes late in the cycle.
    * - 1
      - Match
      - A load is handed to forwarding with its match vector and the newest in-flight byte of each

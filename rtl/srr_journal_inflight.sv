@@ -159,23 +159,24 @@ module srr_journal_inflight
         mask_q[finalize_index_i]  <= finalize_mask_i;
       end
       for (int entry = 0; entry < int'(Depth); entry++) begin
-        // Load the request into the free entry whether or not it is allocated. The accept comes
-        // late from the tag checks, and the fields of an entry are read only while it is valid.
+        // Load the request into the free entry whether or not it is allocated, and set only the
+        // valid bit on the accept. The accept comes late from the tag checks, and the fields and
+        // age of an entry are read only while it is valid.
         if (candidate_entry[entry]) begin
           ring_q[entry] <= allocate_ring_i;
           device_q[entry] <= allocate_device_i;
+          final_q[entry] <= 1'b0;
           word_addr_q[entry] <= allocate_word_addr_i;
           strb_q[entry] <= allocate_strb_i;
+          mask_q[entry] <= '0;
           data_q[entry] <= allocate_data_i;
-        end
-        if (free_entry[entry]) begin
-          valid_q[entry] <= 1'b1;
-          final_q[entry] <= 1'b0;
-          mask_q[entry]  <= '0;
           for (int other = 0; other < int'(Depth); other++) begin
             older_q[other][entry] <= valid_q[other] && (other != entry);
             older_q[entry][other] <= 1'b0;
           end
+        end
+        if (free_entry[entry]) begin
+          valid_q[entry] <= 1'b1;
         end
         if (discard_i[ring_q[entry]] && !free_entry[entry]) begin
           valid_q[entry] <= 1'b0;
