@@ -300,9 +300,9 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
-| Cells, full size | about 55,000 (plan) | 135,444 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 22,478 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +1.109 ns (tag repair decode to the tag check bits) | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 136,411 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 22,484 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +0.890 ns (tag repair decode to the tag check bits) | yes | `make synth` |
 | Control outputs known after a reset from unknown state, synthesized netlist | every one | 27 of 27 | yes | `make gl-reset` |
 | Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes | yes | `make gl-program` |
 
@@ -312,7 +312,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 the local counts of every kept module to its unit by instance path. It fails if the units do not
 sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
 gives three `make synth` runs at full size: before and after the area changes listed below the
-table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.109 ns). The last run
+table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+0.890 ns). The last run
 adds to the second the self-test multiplexers of both comparators, tag repair, the (42,35) tag
 code, the device replay entry, the drain stop, the memory port's hold, the tag self-test, the
 close-window classing and the VP hold on an open tag error. Its worst path runs from the tag
@@ -320,26 +320,42 @@ repair's decode into the tag check bits of every entry.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,259 | 5,888 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,297 | 1,665 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,623 | 804 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,379 | 2,132 | 16 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,421 | 5,888 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,689 | 1,667 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,707 | 804 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,770 | 2,132 | 16 |
 | Memory port | 1,101 | 407 | 1,101 | 407 | 1,267 | 417 | 0 |
 | Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,529 | 2,011 | 0 |
-| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,028 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,991 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,297 | 275 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,531 | 1,592 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,054 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,849 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,434 | 279 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,448 | 1,592 | 0 |
 | Top and reset synchronizer | 3 | 2 | 3 | 2 | 243 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 135,444 | 22,478 | 272 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 136,411 | 22,484 | 272 |
 
-`make synth` also reports the worst path of two groups that end in the same cycle as the tag
-checks. Both meet the clock with more slack than the worst path.
+The same RTL without the in-flight table change described below gave 136,369 cells, 22,484 flops
+and the same worst path. Between those two runs the tag array and the drain engine, which the
+change does not touch, differ by +218 and -177 cells.
+
+`make synth` also reports the worst path of three groups that start at the tag flops or end in
+the same cycle as the tag checks. All three meet the clock with more slack than the worst path.
 
 | Path group | Path | Worst setup slack |
 |---|---|---:|
-| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its error log (`seq_apb_error_o`) | +2.905 ns |
+| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its error log (`seq_apb_error_o`) | +3.185 ns |
 | `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.480 ns |
+| `tag_check_inflight` | A tag field flop, its tag check, the tag error reduction and the intake pick and accept of the journal into a flop of the in-flight store table (`valid_q`) | +4.598 ns |
+
+A layout of `srr_journal` at `JournalDepth=32` gave a worst setup slack of -0.05 ns after global
+routing on the last group, ending at the in-flight table's data flops. The table now writes the
+picked request, its age and its merge state into its lowest free entry in every cycle, and only
+the valid bit waits for the accept. An entry's fields are read only while it is valid, and
+`a_base_entry_valid` in `srr_journal_checker` checks this for the read by index. In `make synth`
+the group went from +3.455 ns (ending at `word_addr_q`) to +4.598 ns, and the path into the data
+flops from +3.573 ns to +4.920 ns. The journal has not been laid out again since. A query of the
+same netlist from every tag flop finds its worst path into the load lookup that the journal hands
+to forwarding (+2.72 ns), through the pick, the in-flight compare of the picked word and the base
+data select.
 
 These changes removed logic that carried no function. No feature or check was dropped.
 
@@ -452,7 +468,9 @@ finish. What each reached is listed below and in the known issues.
 
 Two targets outside CI simulate the netlist that `make synth` writes (`1_2_yosys.v` in the flow's
 results folder). `GL_NETLIST` names another netlist. Both targets fail when the netlist is
-missing, so you must run `make synth` first. Both simulations are zero-delay.
+missing, so you must run `make synth` first. Both simulations are zero-delay. The results below
+were taken on the netlist of the RTL before the in-flight table change (see "Synthesis by
+unit"), and `make gl-program` has not been run on a later netlist.
 
 | Target | Simulator and models | Check | Result |
 |---|---|---|---|
@@ -468,9 +486,10 @@ netlist keeps under the same names.
 Verilator cannot read the PDK's cell models, which are built from primitives, so the cells come
 from the Liberty file through Yosys (`read_liberty`). Yosys leaves out the clock gate
 `sg13g2_lgcp_1`, whose function is a state table, so `dv/gl/sg13g2_lgcp_1.v` gives that table's
-latch and AND gate. On a loaded 8-core machine the build of `make gl-program` took 13.5 minutes
-in Verilator and about 16 minutes of C++ compilation with 2 jobs, and the run took 107 seconds. The
-same simulator run by hand with `+verilator+rand+reset+2 +verilator+seed+7`, which starts every
+latch and AND gate. On an 8-core machine with a load average near 25, the build of
+`make gl-program` took 31 minutes in Verilator (560 CPU seconds) and about 20 minutes of C++
+compilation with 2 jobs, and the run took 300 seconds (134 CPU seconds). The same simulator run
+by hand with `+verilator+rand+reset+2 +verilator+seed+7`, which starts every
 flop of the netlist from a random value, passed with the same figures.
 
 ## Known issues
@@ -504,7 +523,7 @@ as KNOWN without failing.
 | Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. The journal's first floorplan failed global routing with congestion at its tag output pins, and its second floorplan had not reached detailed routing at the end of this work. `srr_sequencer` was still in detailed routing. The other units have not been run. On the shared machine pin access of the journal took 44 minutes on one thread, and the detailed router repeats it |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` |
-| Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"` |
+| Journal unit test at the layout depth | fails, not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI but simulated only with `make unit-journal DEPTHS="128 32"`. With seed 1 that run reports 3 errors in its tag repair tests: a load that waits behind a repair is handed to forwarding before the repair (time 383661), and an address bit flipped in a validated entry reports no error (time 383861). The RTL before the in-flight table change prints the same log. The cause has not been found |
 | CI time on 2 cores | not measured | Estimated at 65 to 70 minutes of wall time from 126 to 131 CPU minutes (`time .ci/run`, see "CI time"), within the 120-minute limit. The top-level runs take most of it, and no run on 2 cores has been made |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
