@@ -470,7 +470,8 @@ Two targets outside CI simulate the netlist that `make synth` writes (`1_2_yosys
 results folder). `GL_NETLIST` names another netlist. Both targets fail when the netlist is
 missing, so you must run `make synth` first. Both simulations are zero-delay. The results below
 were taken on the netlist of the RTL before the in-flight table change (see "Synthesis by
-unit"), and `make gl-program` has not been run on a later netlist.
+unit"). On the netlist after it, `make gl-reset` passes with the same figures, and
+`make gl-program` has not been run.
 
 | Target | Simulator and models | Check | Result |
 |---|---|---|---|
