@@ -499,7 +499,7 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Cells 135,444 and flops 22,478 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
+| Cells 136,411 and flops 22,484 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Changes made after the last review | reviewed, one fault open | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts is logged ahead of the rollback's own report, which the longer lockstep abort makes more likely, and it is not fixed. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr` |
 | `parity_stuck` | failing test | The test derives the number of restore restarts from the cycles between the first halt acknowledge and the escalation flag, and takes the restore to begin in the cycle after the acknowledge. In lockstep the abort lasts until the cores have been halted for three cycles (Retry limit section), so with RETRY_LIMIT 3 it counts 4 restore restarts where the block made 2, and fails on its own count. The escalation flag comes 7 cycles after the first flag in lockstep and 5 in split mode, as the section gives for core models that halt one cycle after abort, and at the first flag with RETRY_LIMIT 0. No core restarts and no write issues after the flag |
 | `parity_drain_wait` | failing test | The block now handles the case as the Requests while a context does not run section gives it (R29): in both held variants the error is logged and counted, no abort rises and STATUS.DRAINED comes. The pulsed lockstep variant fails on the reference model, which sets a 48-cycle restart deadline for every parity flag, also for a context that waits for its drain |
