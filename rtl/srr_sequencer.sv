@@ -60,7 +60,6 @@ module srr_sequencer
   localparam int unsigned ReplaySource = NumSources;
   localparam int unsigned NumReports = ReplaySource + NumCores;
   localparam logic [1:0] ClassNone = 2'd0;
-  localparam logic [1:0] ClassRollback = 2'd2;
   localparam logic [1:0] ClassEscalate = 2'd3;
   localparam int unsigned HaltLineDepth = StaggerCycles - 1;
 
@@ -127,14 +126,16 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 forward_squash_q;
   logic             [  NumContexts-1:0]                 forward_squash_d;
 
-  // Error log selection, with a rollback's report held until its abort ends
-  srr_error_t       [  NumContexts-1:0]                 deferred_q;
+  // Error log selection in flag order, with a rollback's report held until its abort ends
   srr_error_t       [  NumContexts-1:0]                 current_report;
   logic             [  NumContexts-1:0][           1:0] current_class;
-  srr_error_t       [  NumContexts-1:0]                 release_report;
-  logic             [  NumContexts-1:0][           1:0] release_class;
-  srr_error_t       [  NumContexts-1:0]                 log_report;
-  logic             [  NumContexts-1:0][           1:0] log_class;
+  srr_error_t                                           current_selected;
+  logic                                                 current_context;
+  logic                                                 current_hold;
+  srr_error_t                                           hold_q;
+  logic                                                 hold_context_q;
+  logic                                                 hold_escalate;
+  logic                                                 hold_release;
   srr_error_t                                           log_selected;
   logic                                                 log_context;
 
@@ -391,58 +392,62 @@ module srr_sequencer
   assign seq_apb_escalated_o = escalated_q;
   assign seq_apb_drained_o = drained_q;
 
-  // Hold a rollback's report until its abort ends, since a trap or SYSTEM record retired before
-  // the cores halt turns the rollback into an escalation that must be logged as such
+  // Classify each context's report of this cycle. A rollback's own report is not logged in its
+  // flag cycle but held, because a trap or SYSTEM record retired before the cores halt can still
+  // turn the rollback into an escalation that is logged with cause 12. A late escalation of an
+  // abort has no report of its own, so only the held report can carry it.
   always_comb begin
     for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
       current_report[ctx] = error_selected[ctx];
       current_class[ctx]  = error_selected_class[ctx];
-      if (escalate_request[ctx] && !aborting[ctx]) begin
+      if (escalate_request[ctx]) begin
         current_report[ctx].cause = escalate_cause[ctx];
-        current_class[ctx] = ClassEscalate;
+        current_class[ctx] = aborting[ctx] ? ClassNone : ClassEscalate;
       end
-      if (rollback_start[ctx]) begin
-        current_class[ctx] = ClassNone;
-      end
+    end
+  end
 
-      release_report[ctx] = deferred_q[ctx].valid ? deferred_q[ctx] : error_selected[ctx];
-      release_class[ctx]  = (deferred_q[ctx].valid && abort_end[ctx]) ? ClassRollback : ClassNone;
-      if (escalate_request[ctx] && aborting[ctx]) begin
-        release_report[ctx].valid = 1'b1;
-        release_report[ctx].cause = escalate_cause[ctx];
-        release_class[ctx] = ClassEscalate;
+  // Pick this cycle's report: escalation first, then rollback, then the rest; context 0 on a tie
+  always_comb begin
+    current_context = current_class[1] > current_class[0];
+    current_selected = current_report[current_context];
+    current_selected.valid = current_class[current_context] != ClassNone;
+    current_hold = current_selected.valid && rollback_start[current_context];
+  end
+
+  // Release the held report when its abort ends, with cause 12 if the abort escalates late
+  always_comb begin
+    hold_escalate = escalate_request[hold_context_q] && aborting[hold_context_q];
+    hold_release  = hold_q.valid && (abort_end[hold_context_q] || hold_escalate);
+  end
+
+  // Keep the log in flag order. Every report flagged while a report is held is dropped, from
+  // either context, because the held report comes first.
+  always_comb begin
+    if (hold_q.valid) begin
+      log_selected = hold_q;
+      log_selected.valid = hold_release;
+      log_context = hold_context_q;
+      if (hold_escalate) begin
+        log_selected.cause = escalate_cause[hold_context_q];
       end
+    end else begin
+      log_selected = current_selected;
+      log_selected.valid = current_selected.valid && !current_hold;
+      log_context = current_context;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deferred_q <= '0;
-    end else begin
-      for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
-        if (rollback_start[ctx]) begin
-          deferred_q[ctx] <= error_selected[ctx];
-        end else if (abort_end[ctx]) begin
-          deferred_q[ctx] <= '0;
-        end
-      end
+      hold_q <= '0;
+      hold_context_q <= 1'b0;
+    end else if (hold_release) begin
+      hold_q <= '0;
+    end else if (!hold_q.valid && current_hold) begin
+      hold_q <= current_selected;
+      hold_context_q <= current_context;
     end
-  end
-
-  // Pick the error to log: escalation first, then rollback, then the rest; context 0 on a tie
-  always_comb begin
-    for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
-      if (release_class[ctx] != ClassNone && release_class[ctx] >= current_class[ctx]) begin
-        log_report[ctx] = release_report[ctx];
-        log_class[ctx]  = release_class[ctx];
-      end else begin
-        log_report[ctx] = current_report[ctx];
-        log_class[ctx]  = current_class[ctx];
-      end
-    end
-    log_context = log_class[1] > log_class[0];
-    log_selected = log_report[log_context];
-    log_selected.valid = log_class[log_context] != ClassNone;
   end
 
   // Counter events

@@ -5,41 +5,49 @@ module srr_sequencer_checker
 #(
     parameter int unsigned RecoveryBound = 48
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input srr_mode_e                   mode_i,
-    input logic                        escalated_i,
-    input logic                        drain_stop_i,
-    input logic      [NumContexts-1:0] vp_i,
-    input logic      [NumContexts-1:0] error_i,
-    input logic      [NumContexts-1:0] rollback_error_i,
-    input logic      [NumContexts-1:0] queue_ready_i,
-    input logic      [NumContexts-1:0] insert_idle_i,
-    input logic      [NumContexts-1:0] decode_busy_i,
-    input logic      [NumContexts-1:0] pending_empty_i,
-    input logic      [NumContexts-1:0] discard_i,
-    input logic      [NumContexts-1:0] abort_i,
-    input logic      [NumContexts-1:0] squash_i,
-    input logic      [NumContexts-1:0] restore_i,
-    input logic      [NumContexts-1:0] restore_done_i,
-    input logic      [NumContexts-1:0] cores_halted_i,
-    input logic      [NumContexts-1:0] rollback_start_i,
-    input logic      [NumContexts-1:0] aborting_i,
-    input logic      [   NumCores-1:0] system_retired_i,
-    input logic      [   NumCores-1:0] core_restart_i,
-    input logic      [   NumCores-1:0] core_abort_i,
-    input logic      [   NumCores-1:0] core_halt_i,
-    input logic      [   NumCores-1:0] port_squash_i,
-    input logic      [NumContexts-1:0] forward_squash_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input srr_mode_e                    mode_i,
+    input logic                         escalated_i,
+    input logic                         drain_stop_i,
+    input logic       [NumContexts-1:0] vp_i,
+    input logic       [NumContexts-1:0] error_i,
+    input logic       [NumContexts-1:0] rollback_error_i,
+    input logic       [NumContexts-1:0] queue_ready_i,
+    input logic       [NumContexts-1:0] insert_idle_i,
+    input logic       [NumContexts-1:0] decode_busy_i,
+    input logic       [NumContexts-1:0] pending_empty_i,
+    input logic       [NumContexts-1:0] discard_i,
+    input logic       [NumContexts-1:0] abort_i,
+    input logic       [NumContexts-1:0] squash_i,
+    input logic       [NumContexts-1:0] restore_i,
+    input logic       [NumContexts-1:0] restore_done_i,
+    input logic       [NumContexts-1:0] cores_halted_i,
+    input logic       [NumContexts-1:0] rollback_start_i,
+    input logic       [NumContexts-1:0] aborting_i,
+    input logic       [   NumCores-1:0] system_retired_i,
+    input logic       [   NumCores-1:0] core_restart_i,
+    input logic       [   NumCores-1:0] core_abort_i,
+    input logic       [   NumCores-1:0] core_halt_i,
+    input logic       [   NumCores-1:0] port_squash_i,
+    input logic       [NumContexts-1:0] forward_squash_i,
+    input srr_error_t [NumContexts-1:0] error_selected_i,
+    input srr_error_t                   log_error_i,
+    input logic                         log_context_i
 );
 
   localparam int unsigned AgeWidth = $clog2(RecoveryBound + 2);
 
-  logic                                 lockstep;
-  logic [NumContexts-1:0]               context_system;
-  logic [NumContexts-1:0]               restore_open_q;
-  logic [NumContexts-1:0]               recovering_q;
-  logic [NumContexts-1:0][AgeWidth-1:0] recovery_age_q;
+  logic                                       lockstep;
+  logic       [NumContexts-1:0]               context_system;
+  logic       [NumContexts-1:0]               restore_open_q;
+  logic       [NumContexts-1:0]               recovering_q;
+  logic       [NumContexts-1:0][AgeWidth-1:0] recovery_age_q;
+  logic                                       owed_arm;
+  srr_error_t                                 owed_report_q;
+  logic                                       owed_context_q;
+  srr_error_t                                 owed_report;
+  logic                                       owed_context;
 
   assign lockstep = mode_i == MODE_LOCKSTEP;
 
@@ -80,6 +88,48 @@ module srr_sequencer_checker
       end
     end
   end
+
+  // Find a rollback whose report is owed to the log. A report of rollback class in a lower
+  // context wins the same cycle and is logged at once, so such a rollback owes nothing.
+  always_comb begin
+    owed_arm = 1'b0;
+    owed_report = '0;
+    owed_context = 1'b0;
+    for (int ctx = NumContexts - 1; ctx >= 0; ctx--) begin
+      if (rollback_start_i[ctx]) begin
+        owed_arm = 1'b1;
+        owed_report = error_selected_i[ctx];
+        owed_report.valid = 1'b1;
+        owed_context = 1'(ctx);
+      end else if (rollback_error_i[ctx]) begin
+        owed_arm = 1'b0;
+      end
+    end
+  end
+
+  // Track the report owed to the log from the rollback start until the next logged report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_report_q  <= '0;
+      owed_context_q <= 1'b0;
+    end else if ((!owed_report_q.valid || log_error_i.valid) && owed_arm) begin
+      owed_report_q  <= owed_report;
+      owed_context_q <= owed_context;
+    end else if (log_error_i.valid) begin
+      owed_report_q.valid <= 1'b0;
+    end
+  end
+
+  // The first report logged after a rollback starts is that rollback's own report, with cause 12
+  // when the abort escalates late
+  log_in_flag_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    owed_report_q.valid && log_error_i.valid |->
+      log_context_i == owed_context_q && log_error_i.addr == owed_report_q.addr
+      && log_error_i.syndrome == owed_report_q.syndrome
+      && log_error_i.validated == owed_report_q.validated
+      && log_error_i.uncorrectable == owed_report_q.uncorrectable
+      && (log_error_i.cause == owed_report_q.cause || log_error_i.cause == ERR_SYSTEM_WINDOW));
 
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_context
     // An error flagged in the VP cycle wins

@@ -1065,6 +1065,110 @@ module srr_sequencer_tb;
     check(restores == restore_count[0], "restore count unchanged");
   endtask
 
+  // The log keeps the rollback's own report when a second report is flagged during its abort. In
+  // split mode the second report is a corrected error of context 1, which is logged only.
+  task automatic test_log_order(input bit split, input int unsigned offset);
+    logic [31:0] info;
+    logic [31:0] address;
+    srr_error_cause_e first_cause;
+    string what;
+
+    first_cause = split ? ERR_PARITY : ERR_COMMIT_MISMATCH;
+    what = $sformatf(
+        "log order, %s, second report %0d cycles after the first",
+        split ? "split" : "lockstep",
+        offset
+    );
+    $display("test: %s", what);
+    reset_block();
+    start_cores(split);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(4);
+
+    // Flag the rollback, then a second report inside its abort
+    flag_error(0, first_cause, 1'b0, 1'b0);
+    repeat (offset - 1) @(negedge clk);
+    check(ctx_state[0] == CTX_ABORTING, $sformatf(
+          "%s: context 0 aborts (%s)", what, ctx_state[0].name()));
+    if (split) begin
+      drain_error[1] = '{
+          valid: 1'b1,
+          cause: ERR_JOURNAL_SINGLE,
+          validated: 1'b1,
+          uncorrectable: 1'b0,
+          addr: 32'h200,
+          syndrome: 8'h11
+      };
+    end else begin
+      commit_error[0] = '{
+          valid: 1'b1,
+          cause: ERR_PARITY,
+          validated: 1'b0,
+          uncorrectable: 1'b0,
+          addr: 32'h0,
+          syndrome: 8'h0
+      };
+    end
+    @(negedge clk);
+    commit_error[0] = '0;
+    drain_error[1]  = '0;
+    commit_enable   = '0;
+
+    // Check the log after the restart
+    wait_state(0, CTX_RUNNING, 60, what);
+    check(!escalated, $sformatf("%s: no escalation", what));
+    read_register(RegErrInfo, info);
+    read_register(RegErrAddr, address);
+    check(info[31] && info[3:0] == 4'(first_cause) && !info[4], $sformatf(
+          "%s: ERR_INFO %08x, expected cause %0d of context 0", what, info, first_cause));
+    check(address == 32'h100, $sformatf("%s: ERR_ADDR %08x, expected 00000100", what, address));
+  endtask
+
+  // A corrected report during the abort is not logged ahead of the rollback's report, which a
+  // SYSTEM record retired later in the abort turns into the escalation with cause 12
+  task automatic test_log_order_escalation();
+    logic [31:0] info;
+    logic [31:0] address;
+    string what;
+
+    what = "log order, lockstep, corrected report and SYSTEM record during the abort";
+    $display("test: %s", what);
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(5);
+
+    // Flag the parity error, the corrected drain error and the SYSTEM record one cycle apart
+    flag_error(0, ERR_PARITY, 1'b0, 1'b0);
+    drain_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_JOURNAL_SINGLE,
+        validated: 1'b1,
+        uncorrectable: 1'b0,
+        addr: 32'h200,
+        syndrome: 8'h11
+    };
+    @(negedge clk);
+    drain_error[0] = '0;
+    commit_trap = 2'b01;
+    #1;
+    check(system_retired[0], $sformatf("%s: core 0 retires the SYSTEM record", what));
+    @(negedge clk);
+    commit_trap   = '0;
+    commit_enable = '0;
+
+    // Check the escalation and the log
+    wait_cycles(3);
+    check(escalated && reset_request, $sformatf("%s: escalated", what));
+    read_register(RegErrInfo, info);
+    read_register(RegErrAddr, address);
+    check(info[31] && info[3:0] == 4'(ERR_SYSTEM_WINDOW), $sformatf(
+          "%s: ERR_INFO %08x, expected cause %0d", what, info, ERR_SYSTEM_WINDOW));
+    check(address == 32'h100, $sformatf("%s: ERR_ADDR %08x, expected 00000100", what, address));
+  endtask
+
   // A double error in a checkpoint slot, found by the scrubber or in the restore stream, stops the
   // drain in the cycle of its report
   task automatic test_checkpoint_double(input bit split, input bit restoring);
@@ -1365,6 +1469,12 @@ module srr_sequencer_tb;
     if (test_name == "all" || test_name == "system_late") test_system_late();
     if (test_name == "all" || test_name == "system_stagger") test_system_stagger();
     if (test_name == "all" || test_name == "system_split") test_system_split();
+    if (test_name == "all" || test_name == "log_order") begin
+      test_log_order(1'b0, 1);
+      test_log_order(1'b0, 3);
+      test_log_order(1'b1, 1);
+      test_log_order_escalation();
+    end
     if (test_name == "all" || test_name == "checkpoint_double") begin
       test_checkpoint_double(1'b0, 1'b0);
       test_checkpoint_double(1'b0, 1'b1);
