@@ -715,6 +715,17 @@ decision as well. Writes drained between the rollback's flag and that cycle carr
 that the error did not touch, and the interface specification places the flag of this escalation
 at the decision.
 
+The sequencer keeps one report slot for the error log. The report that starts a rollback goes
+into the slot instead of the log, because a trap or SYSTEM record of the abort can still change
+its cause to 12. While the slot is full, every new report of either context is dropped, since it
+was flagged later. The slot is emptied into the log when the owning context's abort ends, also
+when that end is an escalation, and with cause 12 when the context's own late SYSTEM record
+caused it. A rollback of the other context that starts while the slot is full leaves no report,
+so at most one report waits at a time. The slot adds a 2:1 mux ahead of the registered log
+output and no logic to the rollback decision. ``log_in_flag_order`` in
+``srr_sequencer_checker.sv`` checks that the first report logged after a rollback starts is
+that rollback's own report.
+
 Device accesses
 ~~~~~~~~~~~~~~~
 

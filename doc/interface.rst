@@ -1027,8 +1027,9 @@ checkpoint stream is corrected on the fly, and a double error escalates.
 Escalation
 ~~~~~~~~~~
 
-On escalation the block stops the drain, aborts and halts both cores, logs the address and
-cause, and raises ``reset_request_o`` and the ESCALATION interrupt, holding both until reset.
+On escalation the block stops the drain, aborts and halts both cores, reports the address and
+cause to the error log, and raises ``reset_request_o`` and the ESCALATION interrupt, holding both
+until reset. The log takes the escalation only when it holds no earlier error (see `Error log`_).
 
 The escalation flag is the cycle in which the block decides the escalation, which is the cycle
 before ``reset_request_o`` rises. After the flag no new AW is presented on the memory port. This
@@ -1137,6 +1138,9 @@ Requests that meet
    * - Two errors of one context in the same cycle
      - One rollback or one escalation. Escalation wins. The log keeps one of them (see
        `Error log`_).
+   * - An error of either context flagged while a rollback aborts
+     - The log keeps the rollback's report, with cause 12 if the abort escalates through a trap
+       or SYSTEM record (see `Error log`_).
    * - An error during a restore
      - The beats start again without a new abort. Recovery ends 48 cycles or less after the
        latest flag.
@@ -1420,6 +1424,21 @@ else one that rolls back, else one of the others. Among equal ones context 0 com
 which unit's report is taken among those is not specified. An error that exceeds the retry
 limit is logged with cause 11, and an error inside the trap or SYSTEM window with cause 12,
 each with the address and syndrome of the original report.
+
+The log is filled in the order of the error flags. The report that starts a rollback is held
+until the abort ends and is logged then, because a trap or SYSTEM record that a core of the
+context retires during the abort still turns the rollback into an escalation with cause 12 (see
+`Trap and SYSTEM window`_). ERR_INFO.VALID therefore rises at the end of the abort, not at the
+error flag. A report that either context flags while a report is held comes later in flag order,
+so it is never logged. If you clear the log while a report is held, the held report is logged
+when its abort ends.
+
+An escalation does not replace an error that the log already holds or that is held. The log then
+keeps the earlier error, because the errors that follow it are often its consequences, and
+STATUS.ESCALATED and the ESCALATION interrupt show that the block escalated. The held report of a
+rollback whose abort escalates through a trap or SYSTEM record is logged with cause 12, so in that
+case the log shows the cause of the escalation. With an escalation of any other source during a
+held rollback, the log keeps the rollback's own cause.
 
 **ERR_INFO (0x080)**
 

@@ -234,6 +234,21 @@ which unit's report is taken among those is not specified. An error that exceeds
 limit is logged with cause 11, and an error inside the trap or SYSTEM window with cause 12,
 each with the address and syndrome of the original report.
 
+The log is filled in the order of the error flags. The report that starts a rollback is held
+until the abort ends and is logged then, because a trap or SYSTEM record that a core of the
+context retires during the abort still turns the rollback into an escalation with cause 12 (see
+Trap and SYSTEM window in the interface specification). ERR_INFO.VALID therefore rises at the
+end of the abort, not at the error flag. A report that either context flags while a report is
+held comes later in flag order, so it is never logged. If you clear the log while a report is
+held, the held report is logged when its abort ends.
+
+An escalation does not replace an error that the log already holds or that is held. The log then
+keeps the earlier error, because the errors that follow it are often its consequences, and
+STATUS.ESCALATED and the ESCALATION interrupt show that the block escalated. The held report of a
+rollback whose abort escalates through a trap or SYSTEM record is logged with cause 12, so in that
+case the log shows the cause of the escalation. With an escalation of any other source during a
+held rollback, the log keeps the rollback's own cause.
+
 **ERR_INFO (0x080)**
 
 ====== ============== ==========================================================================
