@@ -677,15 +677,24 @@ Findings
        and the parity reports of core 0's last records, which it moved into the abort, now always
        land in it.
      - Medium
-     - Not fixed in this review. The log has to be filled in the order of the flags: while a
-       context aborts with a held report, a later report of that context can be logged only after
-       the held one, or not at all. The retry count itself behaves as the Retry limit section says.
-     - ``abort_log_first`` (new) fails. ``abort_stagger_parity`` (new) passes: with RETRY_LIMIT 1,
-       core 0's parity flagged 3 and 4 cycles after core 1's falls inside the abort and the cores
-       restart, and flagged 5 cycles after it, in the first restore cycle, it escalates. A private
-       copy of the sequencer bench showed the log fault with the second report 1 to 4 cycles after
-       the first in lockstep and 1 and 2 cycles after it in split mode (cores that halt two cycles
-       after ``abort`` rises), and the lost cause 12.
+     - Fixed in the sequencer. It keeps one report slot for the log. A rollback's own report
+       waits in the slot until its abort ends and is then logged, with cause 12 if the context's
+       own trap or SYSTEM record escalates the abort. Every report that either context flags
+       while the slot is full is dropped. The Error log section of the interface specification
+       now says so, and it gives one rule for an escalation after a logged or held error: the
+       log keeps the earlier error, and a held report that a SYSTEM record escalates is logged
+       with cause 12.
+     - ``log_order`` (new in ``make unit-sequencer``) has four cases. In lockstep a parity
+       report follows a commit mismatch by 1 and by 3 cycles. In split mode a corrected report of
+       context 1 follows a parity error of context 0 by one cycle. The last case flags a parity
+       error, a corrected drain error and a SYSTEM record in consecutive cycles. All four fail on
+       the old sequencer and pass now, and the new assertion ``log_in_flag_order`` of the
+       sequencer checker fails on the old sequencer as well. At top level ``abort_log_first``
+       now passes and has left the known-failure list, and ``abort_stagger_parity``,
+       ``commit_mismatch``, ``commit_valid_mismatch``, ``retry_limit``,
+       ``system_abort_escalate``, ``system_escalation``, ``containment``, ``restore_error``,
+       ``vp_error``, ``parity_stuck`` and ``campaign_ci`` pass. ``make top-test`` as a whole and
+       ``make synth`` were not run for the fix.
 
 Changes without a finding
 -------------------------
