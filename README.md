@@ -451,16 +451,30 @@ finish. What each reached is listed below and in the known issues.
   synthesis the worst setup slack was +0.01 ns and hold was repaired. Global routing then failed
   with congestion (GRT-0116, total overflow 4,047, of which 2,331 on Metal2). Of the 2,029
   congested regions, 2,026 lay between the upper macro and the top edge, and 2,015 held
-  `journal_tags_o` nets. Pin access
-  alone took 44 minutes on one thread in the global route step, and the detailed router repeats
-  it.
-- `srr_journal`, second floorplan (as in `syn/config.mk` now): global routing finished with no overflow, and the run was stopped in the detailed router's pin access.
-- `srr_sequencer`: the run was stopped in detailed routing, whose first iteration left 6,013 violations.
+  `journal_tags_o` nets.
+- `srr_journal`, second floorplan (as in `syn/config.mk` now): global routing finished with no
+  overflow, with a worst setup slack of -0.05 ns (global-route parasitics) from a tag flop
+  through its check encoder and the tag error reduction into the in-flight table. That path has
+  since been shortened by 1.1 ns in `make synth`, and the layout has not been run again to the
+  same step. A later run was stopped in global placement.
+- `srr_sequencer`, at 25% utilization: after global routing the worst setup slack was -1.39 ns
+  (total -7.94 ns), from `commit_seq_error_i` through the error merge into `seq_apb_events_o`,
+  a path that the resizer had lengthened with a chain of about 30 single buffers. The first
+  detailed routing iteration left 5,112 violations, and the run was stopped in the second.
+- `srr_forward`, at 25% utilization (at 45% its 2,544 pins did not fit on the die): after global
+  routing the worst setup slack was -2.25 ns (total -47.76 ns). The worst path runs from
+  `journal_rings_i` to `forward_port_device_addr_o` without a flop, so under the port budgets it
+  gets 40% of the period. In the whole design `journal_rings_i` comes from flops of the journal.
+  The run was stopped after global routing.
+- `srr_checkpoint`: after clock tree synthesis the worst setup slack was +0.77 ns with no
+  failing endpoint. The run was stopped in global routing.
 - `srr_lockstep_axi`: clock tree synthesis first stopped at the resizer's limit of 20% hold
   buffers, with 835 inserted. `syn/hold_buffers.tcl` raises the limit, and the unit has not been
   run again since.
-- `srr_checkpoint`, `srr_drain`, `srr_forward`, `srr_core_port`, `srr_commit_if` and
-  `srr_apb_regs` have not been laid out.
+- `srr_drain`, `srr_core_port`, `srr_commit_if` and `srr_apb_regs` have not been laid out.
+
+The runs above were stopped to free the shared machine for simulation, each after one to two
+hours of wall time on 2 threads beside about 20 other processes.
 
 ### Gate-level checks
 
@@ -514,8 +528,8 @@ as KNOWN without failing.
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. The journal's first floorplan failed global routing with congestion at its tag output pins, and its second floorplan had not reached detailed routing at the end of this work. `srr_sequencer` was still in detailed routing. The other units have not been run. On the shared machine pin access of the journal took 44 minutes on one thread, and the detailed router repeats it |
-| Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: `srr_sequencer` places 1,410 pins in 1,882 slots and `srr_lockstep_axi` 1,472 in 1,788, and the sequencer's first detailed routing iteration left 6,013 violations. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. Of the others, none finished detailed routing. The best figures are -0.05 ns of setup slack after global routing of the journal, -1.39 ns of `srr_sequencer` with 5,112 violations after the first detailed routing iteration, -2.25 ns of `srr_forward` on a path through the unit from port to port, and +0.77 ns of `srr_checkpoint` after clock tree synthesis. Four units have not been laid out. The block is therefore not released |
+| Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, and the sequencer still left 5,112. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` |
 | Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI and passes `make unit-journal DEPTHS="128 32"` with seed 1, but that build is left out of `make test` because it costs about 100 CPU seconds (96 s after the depth-128 build had filled `ccache` with the Verilator runtime, 108 s from an empty one), almost all of it C++ compilation. The run itself takes 3 s |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
