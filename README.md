@@ -505,6 +505,14 @@ compilation with 2 jobs, and the run took 300 seconds (134 CPU seconds). The sam
 by hand with `+verilator+rand+reset+2 +verilator+seed+7`, which starts every
 flop of the netlist from a random value, passed with the same figures.
 
+## Release status
+
+The block is not released. A release needs `make pnr` to finish with every net routed, no router
+DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
+no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port` meets
+this (see "Layout by unit"). `make synth`, `make gl-reset` and `make gl-program` pass (see
+"Measured results" and "Gate-level checks").
+
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
