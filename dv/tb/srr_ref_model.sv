@@ -45,6 +45,15 @@ module srr_ref_model
   localparam srr_word_addr_t SelfTestOther = srr_word_addr_t'(32'h9000_0100 >> 2);
   localparam srr_word_addr_t SelfTestThird = srr_word_addr_t'(32'h9000_0200 >> 2);
 
+  // Context states as far as errors see them. Aborting and restoring after a rollback are
+  // tracked as recovery episodes on top of RUNNING.
+  typedef enum int {
+    CONTEXT_HALTED,
+    CONTEXT_RESTORING,
+    CONTEXT_RUNNING,
+    CONTEXT_DRAINING
+  } context_state_e;
+
   typedef enum int {
     ENTRY_OPEN,
     ENTRY_VALIDATED,
@@ -174,6 +183,10 @@ module srr_ref_model
   parity_flag_t parity_flags[$];
   bit flag_predicts_escalation[NumContexts];
   longint unsigned recovery_deadline[NumContexts];
+  context_state_e context_state[NumContexts];
+  bit drain_requested;
+  bit start_pending;
+  bit resume_pending;
 
   // Run state
   bit active[NumCores];
@@ -219,6 +232,7 @@ module srr_ref_model
   longint unsigned reset_checks;
   longint unsigned protocol_checks;
   longint unsigned parity_inputs;
+  longint unsigned flags_not_running;
   longint unsigned slverr_responses;
   int unsigned worst_recovery;
   int unsigned latency_min[NumLoadClasses];
@@ -287,7 +301,9 @@ module srr_ref_model
              restores_checked, restarts_checked, worst_recovery);
     $display("  lockstep mirror checks %0d, reset checks %0d, protocol checks %0d", mirror_checks,
              reset_checks, protocol_checks);
-    $display("  parity inputs %0d, drain error responses %0d", parity_inputs, slverr_responses);
+    $display("  parity inputs %0d, flagged while the context did not run %0d", parity_inputs,
+             flags_not_running);
+    $display("  drain error responses %0d", slverr_responses);
     for (int index = 0; index < NumLoadClasses - 1; index++) begin
       if (latency_count[index] != 0) begin
         $display("  load latency, %s: %0d to %0d cycles over %0d loads", load_class_name(index),
@@ -345,6 +361,45 @@ module srr_ref_model
 
   function automatic int last_core_of(input int ctx);
     return (mode == MODE_SPLIT) ? ctx : NumCores - 1;
+  endfunction
+
+  function automatic bit context_in_mode(input int ctx);
+    return mode == MODE_SPLIT || ctx == 0;
+  endfunction
+
+  // An error of a context that is halted, waits for its drain or is drained rolls nothing back
+  function automatic bit context_runs(input int ctx);
+    return episode[ctx] || context_state[ctx] == CONTEXT_RUNNING ||
+        context_state[ctx] == CONTEXT_RESTORING;
+  endfunction
+
+  // START and RESUME act from the cycle after their APB access
+  function automatic void apply_commands();
+    if (!start_pending && !resume_pending) begin
+      return;
+    end
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      context_state[ctx] = context_in_mode(ctx) ? CONTEXT_RESTORING : CONTEXT_HALTED;
+      rollbacks_in_epoch[ctx] = 0;
+    end
+    start_pending  = 1'b0;
+    resume_pending = 1'b0;
+  endfunction
+
+  // The drain VP is the first VP of the handshake with every core halted and no record of the
+  // context left in the stagger line
+  function automatic void check_drain_vp(input int ctx);
+    if (!drain_requested || context_state[ctx] != CONTEXT_RUNNING || episode[ctx]) begin
+      return;
+    end
+    for (int core = 0; core < NumCores; core++) begin
+      bit settled;
+      settled = core_halted_i[core] && pending_commits[core].size() == 0;
+      if (core_in_context(core, ctx) && !settled) begin
+        return;
+      end
+    end
+    context_state[ctx] = CONTEXT_DRAINING;
   endfunction
 
   function automatic int unsigned ring_size();
@@ -408,8 +463,12 @@ module srr_ref_model
       rollbacks_in_epoch[ctx] = 0;
       flag_predicts_escalation[ctx] = 1'b0;
       recovery_deadline[ctx] = 0;
+      context_state[ctx] = CONTEXT_HALTED;
     end
     parity_flags.delete();
+    drain_requested = 1'b0;
+    start_pending   = 1'b0;
+    resume_pending  = 1'b0;
 
     // Writes cut by the reset may or may not have reached memory
     foreach (txn_q[index]) begin
@@ -512,10 +571,17 @@ module srr_ref_model
         for (int core = 0; core < NumCores; core++) begin
           boot_pending[core] = 1'b1;
         end
-      end else if (data == CommandResume && mode == MODE_LOCKSTEP) begin
-        for (int word = 0; word < CheckpointWords; word++) begin
-          checkpoint_file[1][word] = checkpoint_file[0][word];
+        start_pending = 1'b1;
+      end else if (data == CommandDrain) begin
+        drain_requested = 1'b1;
+      end else if (data == CommandResume) begin
+        if (mode == MODE_LOCKSTEP) begin
+          for (int word = 0; word < CheckpointWords; word++) begin
+            checkpoint_file[1][word] = checkpoint_file[0][word];
+          end
         end
+        drain_requested = 1'b0;
+        resume_pending  = 1'b1;
       end
     end
   endfunction
@@ -549,6 +615,7 @@ module srr_ref_model
     end
     rollbacks_in_epoch[ctx] = 0;
     flag_predicts_escalation[ctx] = 1'b0;
+    check_drain_vp(ctx);
   endfunction
 
   // A parity input is flagged with the commit record of its cycle, on the aligned stream
@@ -563,6 +630,12 @@ module srr_ref_model
       end
       parity_flags.delete(index);
       if (item.flag_cycle != cycle || escalated) begin
+        continue;
+      end
+
+      // Log and count only, with no rollback and no deadline
+      if (!context_runs(ctx)) begin
+        flags_not_running++;
         continue;
       end
       if (validate_i[ctx]) begin
@@ -634,6 +707,9 @@ module srr_ref_model
   function automatic void do_discard(input int ctx);
     int unsigned dropped;
     rollbacks_seen++;
+    if (!context_runs(ctx) && !escalated) begin
+      fail($sformatf("rollback of context %0d, which does not run", ctx));
+    end
     start_episode(ctx);
     dropped = 0;
     for (int index = journal[ctx].size() - 1; index >= 0; index--) begin
@@ -867,8 +943,11 @@ module srr_ref_model
       end
       episode[ctx] = 1'b0;
       rollbacks_in_epoch[ctx]++;
-      recovery_deadline[ctx] = 0;
       flag_predicts_escalation[ctx] = 1'b0;
+    end
+    if (core == last_core_of(ctx)) begin
+      recovery_deadline[ctx] = 0;
+      context_state[ctx] = CONTEXT_RUNNING;
     end
     if (escalated) begin
       fail($sformatf("core%0d restarted after escalation", core));
@@ -892,7 +971,7 @@ module srr_ref_model
       item.ctx = ctx;
       item.flag_cycle = cycle + ((mode == MODE_LOCKSTEP && core == 0) ? 64'(LockstepCore0Bound) :
                                  64'd1);
-      if (!escalated && (episode[ctx] || active[core])) begin
+      if (!escalated) begin
         parity_flags.push_back(item);
       end
     end
@@ -2028,6 +2107,8 @@ module srr_ref_model
       observe_lockstep();
       settle_deferred();
     end
+
+    apply_commands();
 
     // History for the next cycle
     for (int stage = StaggerCycles - 1; stage > 0; stage--) begin

@@ -263,6 +263,16 @@ or write drops the assignments it does not fit. A beat fails only when it fits n
 load lane whose newest byte lies in an entry that one assignment has freed and another has not
 is left unchecked, because the block may already read it from memory.
 
+The model follows the state of each context at the ports to predict what an error of the
+context does. A context restores from the cycle after the START or RESUME access until the
+restart of its last core, and then runs. During a DRAIN handshake it still runs while its cores
+halt. It waits for its drain from the drain VP on, which the model takes to be the first VP after
+the DRAIN write in which every core of the context is halted and no commit record of the context
+is left in the stagger line. A parity error flagged while the context runs, aborts or restores
+must be followed within 48 cycles by the restart of the last core of the context or by an
+escalation. A parity error flagged while the context is halted after reset, waits for its drain
+or is drained is only counted, and a discard of such a context fails.
+
 | Port | Type | Connected to |
 |---|---|---|
 | `clk_i`, `rst_ni` | logic | Bench clock and reset |
