@@ -505,7 +505,6 @@ as KNOWN without failing.
 | Changes made after the last review | reviewed, one fault open | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts is logged ahead of the rollback's own report, which the longer lockstep abort makes more likely, and it is not fixed. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr` |
 | `landing_rollback`, lockstep variants | failing test, case not reached by its program | The test flags a parity error one cycle after a VP whose closing entries are not all written or validated one cycle after it, and checks that those stores survive the rollback and reach memory once. In split mode such VPs occur and both variants pass. In lockstep they occur as well (architecture, Validation points), but `t_landing` follows every store with a load of an open entry, whose busy decode holds off each VP that would meet the store in the write stage, so no VP of `t_landing` at interval 16 validated its closing entries late. A run of the test binary with `t_fill` placed under the name `t_landing` (seed 61) reached the case in both lockstep variants, at their sixth VP with 4 closing entries not yet validated one cycle after it, and passed all four variants (in lockstep it checked the first 480 words of the buffer, as it does for `t_landing`). The lockstep variants still run `t_landing` and fail as not reached |
 | `parity_stuck` | failing test | The test derives the number of restore restarts from the cycles between the first halt acknowledge and the escalation flag, and takes the restore to begin in the cycle after the acknowledge. In lockstep the abort lasts until the cores have been halted for three cycles (Retry limit section), so with RETRY_LIMIT 3 it counts 4 restore restarts where the block made 2, and fails on its own count. The escalation flag comes 7 cycles after the first flag in lockstep and 5 in split mode, as the section gives for core models that halt one cycle after abort, and at the first flag with RETRY_LIMIT 0. No core restarts and no write issues after the flag |
-| `parity_drain_wait` | failing test | The block now handles the case as the Requests while a context does not run section gives it (R29): in both held variants the error is logged and counted, no abort rises and STATUS.DRAINED comes. The pulsed lockstep variant fails on the reference model, which sets a 48-cycle restart deadline for every parity flag, also for a context that waits for its drain |
 | `abort_log_first` | failing test | The sequencer holds a rollback's own report until its abort ends, but logs a report flagged during the abort at once, so the log keeps the later error and drops the first (R30 of `doc/design_review.rst`). With a commit mismatch in lockstep and a parity error flagged 1 or 3 cycles after it, ERR_INFO holds cause 3 and ERR_ADDR 0 instead of cause 1 and core 0's PC. The variant with the parity error in the last cycle of the abort passes |
 | Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
 | Tag upsets in closing entries, lockstep | not covered at the top level | `close_window_error` places its tag upsets in split mode only, because no closing entry of `t_sources` in lockstep was still unvalidated in 40 VPs. Its ECC upsets are decoded only after the entry is validated, so an ECC error found by a load inside the close window has no top-level test. `make unit-journal` and `make unit-forward` place both |
