@@ -203,6 +203,7 @@ module srr_journal_tb;
   logic directed_validate;
   logic directed_discard;
   request_t directed_queue[$];
+  int directed_core;
   srr_slot_t inject_slot;
   int unsigned inject_bit;
   logic [TagBits-1:0] inject_mask;
@@ -904,7 +905,7 @@ module srr_journal_tb;
       if (core == 0 || cfg.mode == MODE_SPLIT) begin
         if (generating && !discard[core_ring(core)]) begin
           generate_request(core);
-        end else if (core == 0 && directed_queue.size() != 0 &&
+        end else if (core == directed_core && directed_queue.size() != 0 &&
                      (store_space[core] || !directed_queue[0].write) &&
                      port_queue[core].size() < PortQueueDepth) begin
           store_reserve[core] = directed_queue[0].write;
@@ -1212,6 +1213,8 @@ module srr_journal_tb;
   task automatic send_store(srr_word_addr_t word_addr, srr_strb_t strb, srr_word_t data);
     request_t request;
     int unsigned guard;
+    logic ring;
+    ring = core_ring(directed_core);
     request.write = 1'b1;
     request.device = 1'b0;
     request.word_addr = word_addr;
@@ -1219,7 +1222,7 @@ module srr_journal_tb;
     request.data = data;
     directed_queue.push_back(request);
     guard = 0;
-    while ((directed_queue.size() != 0 || port_queue[0].size() != 0 || !settled[0]) &&
+    while ((directed_queue.size() != 0 || port_queue[directed_core].size() != 0 || !settled[ring]) &&
            guard < 200) begin
       step();
       guard++;
@@ -1639,7 +1642,7 @@ module srr_journal_tb;
   task automatic store_validated(srr_word_addr_t word_addr, srr_strb_t mask, srr_word_t data,
                                  output srr_slot_t slot);
     set_traffic(0, 0, 0, 100, 0, 1);
-    slot = position_slot(1'b0, model_tail[0]);
+    slot = position_slot(core_ring(directed_core), model_tail[core_ring(directed_core)]);
     send_store(word_addr, mask, data);
     pulse_sequencer(1'b1, 1'b0);
     error_seen = 1'b0;
@@ -1975,14 +1978,15 @@ module srr_journal_tb;
                                                        escalated));
   endtask
 
-  // Collect the validated tag reports of ring 0 once per cycle
+  // Collect the validated tag reports of one ring once per cycle
   srr_error_t tag_reports[$];
   logic collect_tag_reports;
+  logic tag_report_ring;
 
   always @(negedge clk) begin
-    if (collect_tag_reports && errors[0].valid && errors[0].cause == ERR_TAG_PARITY &&
-        errors[0].validated) begin
-      tag_reports.push_back(errors[0]);
+    if (collect_tag_reports && errors[tag_report_ring].valid &&
+        errors[tag_report_ring].cause == ERR_TAG_PARITY && errors[tag_report_ring].validated) begin
+      tag_reports.push_back(errors[tag_report_ring]);
     end
   end
 
@@ -2098,6 +2102,264 @@ module srr_journal_tb;
     restart();
   endtask
 
+  // Record the slots that stores land in, and the cycles a landing waits behind a noted rewrite
+  logic        [JournalDepth-1:0] landed_slots;
+  logic                           watch_landings;
+  int unsigned                    land_hold_cycles;
+  int unsigned                    rewrite_notes;
+
+  always @(posedge clk) begin
+    if (watch_landings && dut.write_land) begin
+      landed_slots[int'(dut.write_q.slot)] <= 1'b1;
+    end
+    if (collect_tag_reports && dut.write_q.valid && dut.repair_land_hold) begin
+      land_hold_cycles <= land_hold_cycles + 1;
+    end
+    if (collect_tag_reports && dut.u_repair.rewrite_seen) begin
+      rewrite_notes <= rewrite_notes + 1;
+    end
+  end
+
+  // Rewrite closing entries while the repair works on a validated entry. Two stores are still in
+  // flight after the VP only when a bank delays the first landing, so forwarding reads load the
+  // banks and the setup is repeated until that happens.
+  task automatic rewrite_case(logic split, logic discard_held, logic second_entry,
+                              logic repair_fails, logic full_ring = 1'b0,
+                              logic reset_in_note = 1'b0);
+    srr_slot_t                    validated_slot;
+    srr_slot_t                    closing_slot;
+    srr_slot_t                    second_slot;
+    srr_word_addr_t               validated_word;
+    srr_word_addr_t               closing_word;
+    srr_word_addr_t               second_word;
+    srr_word_addr_t               last_word;
+    logic           [TagBits-1:0] validated_flip;
+    logic                         ring;
+    request_t                     request;
+    int unsigned                  guard;
+    int unsigned                  expected_reports;
+    int unsigned                  attempt;
+    logic                         in_flight;
+    string                        name;
+    name = $sformatf(
+        "rewrite case split %0d discard %0d second entry %0d repair fails %0d full %0d reset %0d",
+        split,
+        discard_held,
+        second_entry,
+        repair_fails,
+        full_ring,
+        reset_in_note
+    );
+    $display("journal: %s", name);
+    validated_word = srr_word_addr_t'(30'h0246_1300);
+    closing_word = srr_word_addr_t'(30'h0246_1440);
+    second_word = srr_word_addr_t'(30'h0246_1580);
+    validated_flip = repair_fails ? tag_pair(3, 8) : (TagBits'(1) << 3);
+    in_flight = 1'b0;
+    attempt = 0;
+    while (!in_flight && attempt < 40) begin
+      attempt++;
+      expect_errors = 1'b1;
+      restart();
+      run_phase(split ? MODE_SPLIT : MODE_LOCKSTEP, 0);
+      directed_core = split ? 1 : 0;
+      ring = core_ring(directed_core);
+      tag_report_ring = ring;
+      quiesce();
+
+      // Store the validated entry and the open entries of the closing words
+      store_validated(validated_word, 4'b1111, 32'h1357_0001, validated_slot);
+      if (full_ring) begin
+        srr_slot_t filler_slot;
+        for (int filler = 0; filler < ring_size() - 3; filler++) begin
+          store_validated(validated_word + 30'h1000 + 30'(filler), 4'b1111, 32'(filler),
+                          filler_slot);
+        end
+      end
+      closing_slot = position_slot(ring, model_tail[ring]);
+      send_store(closing_word, 4'b1111, 32'h1357_0002);
+      second_slot = position_slot(ring, model_tail[ring]);
+      if (second_entry) begin
+        send_store(second_word, 4'b1111, 32'h1357_0003);
+        noise_percent = 100;
+      end
+
+      // Take the VP once the last store has left the match stage
+      request.write = 1'b1;
+      request.device = 1'b0;
+      request.word_addr = closing_word;
+      request.strb = 4'b1111;
+      request.data = 32'h2468_00a1;
+      directed_queue.push_back(request);
+      last_word = closing_word;
+      if (second_entry) begin
+        request.word_addr = second_word;
+        request.data = 32'h2468_00a2;
+        directed_queue.push_back(request);
+        last_word = second_word;
+      end
+      landed_slots = '0;
+      watch_landings = 1'b1;
+      guard = 0;
+      while (!(directed_queue.size() == 0 && dut.match_q.valid && dut.match_q.write &&
+               dut.match_q.word_addr == last_word) && guard < 100) begin
+        step();
+        guard++;
+      end
+      directed_validate = 1'b1;
+      guard = 0;
+      do begin
+        step();
+        guard++;
+      end while (!validate[ring] && guard < 20);
+      directed_validate = 1'b0;
+      step();
+      noise_percent = 0;
+      in_flight = dut.validate_pending_q[ring] && !landed_slots[int'(closing_slot)] &&
+          !(second_entry && landed_slots[int'(second_slot)]);
+
+      // Let the forwarding reads return before the next setup resets the block
+      if (!in_flight) begin
+        repeat (4) step();
+      end
+    end
+    if (!in_flight) begin
+      fail($sformatf("%s: the stores had landed before the upsets in %0d attempts", name, attempt));
+    end
+
+    if (full_ring && int'(rings[ring].count) != int'(ring_size()) - 1) begin
+      fail($sformatf("%s: %0d entries, expected %0d", name, rings[ring].count, ring_size() - 1));
+    end
+
+    // Flip an address bit of every tag in the same cycle, two in the validated one to fail it
+    tag_reports.delete();
+    land_hold_cycles = 0;
+    rewrite_notes = 0;
+    collect_tag_reports = 1'b1;
+    skip_ring_checks = 1'b1;
+    flip_tag(validated_slot, validated_flip);
+    #1;
+    flip_tag(closing_slot, TagBits'(1) << 9);
+    if (second_entry) begin
+      #1;
+      flip_tag(second_slot, TagBits'(1) << 12);
+    end
+
+    // Reset while the note waits, then expect a store in the first cycles after reset to land
+    if (reset_in_note) begin
+      guard = 0;
+      while (!dut.u_repair.rewrite_q && guard < 20) begin
+        step();
+        guard++;
+      end
+      if (!dut.u_repair.rewrite_q) begin
+        fail($sformatf("%s: no note to reset", name));
+      end
+      collect_tag_reports = 1'b0;
+      watch_landings = 1'b0;
+      skip_ring_checks = 1'b0;
+      expect_errors = 1'b0;
+      restart();
+      directed_core   = 0;
+      tag_report_ring = 1'b0;
+      store_validated(closing_word, 4'b1111, 32'h1357_0004, closing_slot);
+      check_tag(closing_slot, closing_word, 4'b1111, name);
+      check_ring(1'b0);
+      drain_repaired(name);
+      $display("journal: %s landed and drained a store after the reset", name);
+      return;
+    end
+
+    // Ask for a discard from the cycle of the upsets until well after the close
+    directed_discard = discard_held;
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      step();
+      if (cycle == 8) begin
+        directed_discard = 1'b0;
+      end
+    end
+    collect_tag_reports = 1'b0;
+    watch_landings = 1'b0;
+    $display("journal: %s gave %0d tag reports, %0d notes, %0d held landing cycles, setup %0d",
+             name, tag_reports.size(), rewrite_notes, land_hold_cycles, attempt);
+
+    // Every store must have landed, the failed repair included
+    if (dut.inflight_ring_busy[ring] || dut.validate_pending_q[ring]) begin
+      fail($sformatf("%s: stores still in flight", name));
+    end
+    if (!landed_slots[int'(closing_slot)] || (second_entry && !landed_slots[int'(second_slot)])) begin
+      fail($sformatf("%s: a closing store did not land in its entry", name));
+    end
+
+    // An uncorrectable repair escalates with the flopped address and reports nothing more
+    if (repair_fails) begin
+      if (tag_reports.size() == 0 || !tag_reports[0].uncorrectable ||
+          tag_reports[0].addr != {validated_word ^ validated_flip[WordAddrWidth-1:0], 2'b00}) begin
+        fail($sformatf("%s: no uncorrectable report of the validated entry first", name));
+      end
+      skip_ring_checks = 1'b0;
+      directed_core = 0;
+      tag_report_ring = 1'b0;
+      expect_errors = 1'b0;
+      restart();
+      return;
+    end
+
+    // Expect one corrected report of each entry, each with its own address
+    expected_reports = second_entry ? 3 : 2;
+    if (second_entry && land_hold_cycles == 0) begin
+      fail($sformatf("%s: the second store never waited behind the note", name));
+    end
+    if (tag_reports.size() != expected_reports) begin
+      fail($sformatf(
+           "%s: %0d corrected tag reports, expected %0d", name, tag_reports.size(), expected_reports
+           ));
+    end
+    foreach (tag_reports[index]) begin
+      if (tag_reports[index].uncorrectable ||
+          (tag_reports[index].addr != {validated_word, 2'b00} &&
+           tag_reports[index].addr != {closing_word, 2'b00} &&
+           !(second_entry && tag_reports[index].addr == {second_word, 2'b00}))) begin
+        fail($sformatf(
+             "%s: report uncorrectable %0d at %h",
+             name,
+             tag_reports[index].uncorrectable,
+             tag_reports[index].addr
+             ));
+      end
+      for (int other = 0; other < index; other++) begin
+        if (tag_reports[other].addr == tag_reports[index].addr) begin
+          fail($sformatf("%s: two reports name %h", name, tag_reports[index].addr));
+        end
+      end
+    end
+
+    // Every tag holds its fields again and every word drains clean
+    check_tag(validated_slot, validated_word, 4'b1111, name);
+    check_tag(closing_slot, closing_word, 4'b1111, name);
+    if (second_entry) begin
+      check_tag(second_slot, second_word, 4'b1111, name);
+    end
+    skip_ring_checks = 1'b0;
+    check_ring(ring);
+    error_seen = 1'b0;
+    drain_repaired(name);
+    directed_core   = 0;
+    tag_report_ring = 1'b0;
+    expect_errors   = 1'b0;
+    restart();
+  endtask
+
+  task automatic rewrite_cases();
+    rewrite_case(1'b1, 1'b0, 1'b0, 1'b0);
+    rewrite_case(1'b1, 1'b0, 1'b1, 1'b0);
+    rewrite_case(1'b0, 1'b1, 1'b0, 1'b0);
+    rewrite_case(1'b0, 1'b0, 1'b1, 1'b0);
+    rewrite_case(1'b0, 1'b0, 1'b0, 1'b1);
+    rewrite_case(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    rewrite_case(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -2149,6 +2411,9 @@ module srr_journal_tb;
     skip_ring_checks = 1'b0;
     directed_validate = 1'b0;
     directed_discard = 1'b0;
+    directed_core = 0;
+    tag_report_ring = 1'b0;
+    watch_landings = 1'b0;
     allow_discard = 1'b1;
     free_block = 1'b0;
     directed_free = 1'b0;
@@ -2195,6 +2460,7 @@ module srr_journal_tb;
     empty_tests();
     close_window_tests();
     rewrite_before_repair();
+    rewrite_cases();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
              stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);
