@@ -853,6 +853,32 @@ unless a run is named.
        lockstep. A double error in validated data while the context waits for its drain still
        stops the drain through the escalation term.
      - ``parity_drain_wait`` passes. ``make unit-sequencer`` passes
+   * - Report of a closing tag that a store rewrites before its repair, the hold of insert
+       landings while the note waits, and the end of an open tag report inside the abort
+       (``srr_journal_repair.sv``, ``srr_journal.sv``, ``srr_journal_checker.sv``, Retry limit
+       section)
+     - A landing in a failing closing entry while the repair reads, captures or decodes another
+       entry, in the cycle it starts on a lower entry, and while its last outcome waits. A landing
+       in the entry that the repair starts on in that cycle is not noted, and the repair decodes
+       the landed word. A note taken in the cycle of an uncorrectable decode is never reported, but
+       the hold ends when the repair fails and the closing stores land. While a note waits, the
+       repair read is granted ahead of every other bank source, the decode ends because nothing
+       lands, and a waiting outcome is outranked only by a state error, a merge error of one cycle
+       or an open tag error of its ring. The noted ring has no open entry until stores land again.
+       In split mode an open tag error of the other ring ends with its discard, which no close
+       holds back because that ring has open entries. The epoch close, a VP and a drain request can
+       wait on the note for a few cycles, and the note waits on none of them. Also a discard asked
+       for around the landing (it waits for the close and takes nothing of the closing epoch), two
+       closing entries whose stores land one after the other, a full ring with the drain stopped, a
+       reset while the note waits, and a load of a word whose store is held, which takes the
+       store's bytes from the in-flight table because the table frees an entry only when it lands.
+     - ``make unit-journal DEPTHS="128 32"`` passes with seed 1, and depth 128 with seed 2, with
+       the journal checker bound. The new ``rewrite_case`` runs seven cases: split mode on ring 1
+       with one and with two closing entries, a discard asked for in the 9 cycles from the
+       upsets, two closing entries in lockstep, an uncorrectable validated entry, all claims of
+       the ring taken, and a reset while the note waits. Each gives one corrected report per
+       entry with its own address (only the escalation when the repair fails), and the second
+       store waits 5 cycles. ``tag_rewrite_close`` and the journal proofs were not run
 
 Runs
 ----
