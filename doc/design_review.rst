@@ -878,7 +878,7 @@ unless a run is named.
        upsets, two closing entries in lockstep, an uncorrectable validated entry, all claims of
        the ring taken, and a reset while the note waits. Each gives one corrected report per
        entry with its own address (only the escalation when the repair fails), and the second
-       store waits 5 cycles. ``tag_rewrite_close`` and the journal proofs were not run
+       store waits 5 cycles. ``tag_rewrite_close`` passes. The journal proofs were not run
 
 Runs
 ----
