@@ -522,7 +522,7 @@ as KNOWN without failing.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 136,411 and flops 22,484 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Changes made after the last review | reviewed, runs incomplete | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts was logged ahead of the rollback's own report, which the longer lockstep abort made more likely. The sequencer now logs in flag order, and `abort_log_first` passes. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr`. Three later changes have had no review of their own: the fix of R30 (one held report slot in the sequencer), the in-flight table that writes the picked request into its lowest free entry in every cycle, and the note of a closing tag rewritten before its repair with the landing hold that goes with it |
+| Changes made after the last review | reviewed, runs incomplete | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts was logged ahead of the rollback's own report, which the longer lockstep abort made more likely. The sequencer now logs in flag order, and `abort_log_first` passes. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr`. The note of a closing tag rewritten before its repair, with the landing hold that goes with it, was reviewed on its own with `make unit-journal` and `tag_rewrite_close` and showed no failing case. Two later changes have had no review of their own: the fix of R30 (one held report slot in the sequencer) and the in-flight table that writes the picked request into its lowest free entry in every cycle |
 | Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
 | Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
