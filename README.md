@@ -83,9 +83,11 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
-`.ci/run` passed on a clean clone with an empty `HOME`: lint and elaboration clean, the ten
-unit testbenches passing, 54 of the 56 top-level runs passing and the other two listed as known
-failures, the seven proofs passing, the coverage above its targets, and all 30 mutant rows killed.
+`.ci/run` passed on a clean clone of commit 4fdd1bb with an empty `HOME`: lint and elaboration
+clean, the ten unit testbenches passing, all 67 top-level runs passing with no known failure, the
+ten proofs passing and every cover of their five cover tasks reached, the coverage above its
+targets, and all 30 mutant rows killed. It took 47 minutes 40 seconds of wall time and 187
+minutes of CPU time on 8 cores shared with the 16 shards of a `make campaign`.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -291,10 +293,10 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 24 cycles, worst of 313 rollbacks in 24 top-level runs of `.ci/run` (`campaign_ci`, flag at cycle 123476 from the commit compare, restart at 123500), and 25 cycles, worst of 5,554 rollbacks in the 16 shards of `make campaign` (seed 10, counted from the discard). Both were measured before the lockstep abort waited for the stagger line, which adds 2 cycles in lockstep | yes | `make recovery` after `make top-test` or `make campaign` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 26 cycles, worst of 5,892 rollbacks in the 28 top-level runs with rollbacks of that `.ci/run` and the 16 shards of `make campaign` (`campaign` seed 1 and `campaign_ci`, flag from the commit compare) | yes | `make recovery` after `make top-test` or `make campaign` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
-| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end: 7,826 corrected, 5,554 rolled back, 6,620 escalated, 0 masked, 0 missed, and 6,623 more upsets dead and not counted. 6 shards fail their own outcome checks on 8 upsets (see the known issues) | yes for the count and the share, no for the outcome checks | `make campaign` |
-| Run time of the campaign, 16 shards of 1,250 injections | none | about 22 min wall on 8 cores, shared at its start with the end of a `.ci/run` | | `make campaign` |
+| Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end and passing their own outcome checks: 7,746 corrected, 5,570 rolled back, 6,684 escalated, 0 masked, 0 missed, and 6,594 more upsets dead and not counted. Run on the RTL of commit 5a6331b, before the in-flight table change and the fix of R30 | yes | `make campaign` |
+| Run time of the campaign, 16 shards of 1,250 injections | none | 61 min wall on 8 cores shared with a `.ci/run` and other builds, 19 to 25 min per shard | | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
@@ -523,7 +525,6 @@ as KNOWN without failing.
 |---|---|---|
 | Cells 136,411 and flops 22,484 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Changes made after the last review | reviewed, runs incomplete | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts was logged ahead of the rollback's own report, which the longer lockstep abort made more likely. The sequencer now logs in flag order, and `abort_log_first` passes. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr`. The note of a closing tag rewritten before its repair, with the landing hold that goes with it, was reviewed on its own with `make unit-journal` and `tag_rewrite_close` and showed no failing case. Two later changes have had no review of their own: the fix of R30 (one held report slot in the sequencer) and the in-flight table that writes the picked request into its lowest free entry in every cycle |
-| Campaign outcome checks | failing campaign check, fix not confirmed by a campaign run | `make campaign` failed its own outcome checks on 8 lockstep upsets in 6 of 16 shards: 5 register upsets and one double flip of an open entry's tag escalated with cause 11 while the campaign's count of rollbacks since the VP was below the retry limit, and 2 register upsets escalated with cause 1. The shard logs were not reproduced. The cause was found by reasoning and shown in `make unit-sequencer`: in lockstep, core 0's last records before the halt and their parity inputs were still in the stagger line when the abort ended, so an upset that core 0 reported on several records rolled back once and then restarted the restore, each restart counting toward RETRY_LIMIT. A later upset of the same epoch then escalated with cause 11 while the campaign, which counts discards, saw fewer than 3 rollbacks, or the restarts reached the limit after the rollback had been logged, so the log kept cause 1. The lockstep abort now lasts until the cores have been halted for three cycles (R22 of `doc/design_review.rst`). `abort_end` of `make unit-sequencer` fails on the old sequencer and passes now, and `campaign_ci` passes, but `make campaign` has not been run since, because one shard of 1,250 injections takes about 2 hours on a loaded machine. The campaign check is unchanged: by the Retry limit section one upset is counted once, so for upsets injected one at a time the count of discards since the VP is the specification's count |
 | Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
 | Split-mode commit outputs | limit | In split mode the block checks only the store fields of a commit record (pending-store check), and relies on the core's own parity input for the rest, as the requirements say. The behavioral core model therefore has a parity-protected commit stage: a record that carries an injected upset is presented with the core's parity error high in the same cycle, in both modes, and the campaign expects a rollback. A core without such protection would let a flip of the PC, next PC, instruction, destination register or its value go into the checkpoint unseen |
