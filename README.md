@@ -421,8 +421,9 @@ At a depth of 32 a bank has 16 rows, and `srr_ram_1p` uses the low 16 rows of th
 (the upper address bits are 0). The BIST inputs are tied inactive and `A_DLY` is tied high. The
 journal core is 1,260 by 1,360 um, wide enough for a 784 um macro and its 40 um halo. The macro
 placer puts the macros at the top and bottom edges, so the journal's 2,739 pins are kept to the
-left and right edges. Every other unit is sized by a core utilization of 45%. In every unit the
-core is 20 um inside the die for the power ring.
+left and right edges. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` have
+1,400 to 2,600 pins and are sized by a core utilization of 25%, and the other units by 45%. In
+every unit the core is 20 um inside the die for the power ring.
 
 The power grid is the platform's, with a grid over each macro that joins its `VDD!`,
 `VDDARRAY!` and `VSS!` pins on Metal4 to TopMetal1 through Metal5 stripes at a 10 um pitch
