@@ -83,11 +83,11 @@ testbenches is compiled through it, with the cache in `build/ccache` unless `CCA
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
-`.ci/run` passed on a clean clone of commit 4fdd1bb with an empty `HOME`: lint and elaboration
+`.ci/run` passed on a clean clone of commit dfdd27f with an empty `HOME`: lint and elaboration
 clean, the ten unit testbenches passing, all 67 top-level runs passing with no known failure, the
 ten proofs passing and every cover of their five cover tasks reached, the coverage above its
-targets, and all 30 mutant rows killed. It took 47 minutes 40 seconds of wall time and 187
-minutes of CPU time on 8 cores shared with the 16 shards of a `make campaign`.
+targets, and all 30 mutant rows killed. It took 27 minutes 54 seconds of wall time and 198
+minutes of CPU time (192 user, 5 system) on an otherwise idle 8-core machine.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
