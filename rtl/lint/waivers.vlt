@@ -7,8 +7,11 @@ lint_off -rule SYMRSVDWORD -file "*srr_pkg.sv" -match "*abort*"
 lint_off -rule UNUSEDPARAM -file "*srr_pkg.sv" -match "*AxiRespDecerr*"
 lint_off -rule UNUSEDPARAM -file "*srr_pkg.sv" -match "*AxiBurstFixed*"
 
-// Checkers sample the asynchronous reset in disable iff, which Verilator reports as a mixed use
-lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+// The bound checkers sample the synchronized reset in disable iff, which Verilator reports as a
+// mixed use of the synchronizer's output flop. The waiver matches only a message that places the
+// synchronous use in a checker under rtl/sva, and the runs without the checkers still report a
+// use of the reset as data in the shipped RTL.
+lint_off -rule SYNCASYNCNET -file "*srr_reset_sync.sv" -match "*rtl/sva/*"
 
 // The tag code is checked by encoding the stored fields again, so the RTL reads only its rows;
 // the generated column table stays as the definition of the code that the testbench uses
