@@ -441,8 +441,8 @@ A VP is asked for when one of the following triggers is pending for the context:
    * - Interval
      - The aligned retired instructions since the last VP reach INTERVAL (16 to 1024)
    * - Watermark
-     - The ring holds at least WATERMARK entries (WATERMARK/2 per ring in split mode) and the
-       open epoch is not empty
+     - The ring holds at least WATERMARK entries (WATERMARK/2 per ring in split mode), or is
+       full when that is more than the ring holds, and the open epoch is not empty
    * - Device load
      - A device load waits at the context's port and is not answered from a replay entry
    * - Device store
@@ -533,7 +533,8 @@ their own 7 check bits of a (42,35) Hsiao code over word address, mask and devic
 every flip of one or two of the 42 tag bits is detected (`Tag errors`_).
 
 When the ring holds WATERMARK entries or more and the open epoch is not empty, the watermark
-trigger asks for an early VP. The VP is taken even while the core waits at AWREADY on a full
+trigger asks for an early VP. A threshold above the size of the ring acts as the ring size, so
+at a JournalDepth below 128 the trigger is raised at the latest when the ring is full. The VP is taken even while the core waits at AWREADY on a full
 ring, because a store that has not been accepted does not block it. A full journal with memory
 stalled therefore holds the core until the drain frees entries, and loses nothing.
 

@@ -196,7 +196,9 @@ write of any other value gets PSLVERR. Bits 31:11 read 0.
 
 **WATERMARK (0x014)**, bits 7:0. The watermark trigger of a context is raised when its ring
 holds at least WATERMARK entries (WATERMARK/2, rounded down, per ring in split mode) and its open
-epoch is not empty. Legal values are 1 to 128, other values get PSLVERR.
+epoch is not empty. Legal values are 1 to 128, other values get PSLVERR. A threshold above the
+size of the ring, which a JournalDepth below 128 gives, acts as the ring size, so the trigger is
+raised at the latest when the ring is full.
 
 **RETRY_LIMIT (0x018)**, bits 3:0. A context may roll back the same epoch, or restart its
 restore, RETRY_LIMIT times in all. The next error of that epoch that would roll back or restart

@@ -53,12 +53,17 @@ module srr_journal_ring
 
   srr_slot_t                      position_mask;
   logic      [OccupancyWidth-1:0] ring_size;
+  logic      [OccupancyWidth-1:0] watermark_bound;
   logic      [OccupancyWidth-1:0] free_amount;
 
   // Size the ring for the mode
   assign ring_size = (mode_i == MODE_SPLIT) ? OccupancyWidth'(JournalDepth / NumBanks) :
       OccupancyWidth'(JournalDepth);
   assign position_mask = SlotWidth'(ring_size - 1'b1);
+
+  // Clip the watermark to the ring size. At a reduced depth a larger threshold is never reached,
+  // and a ring full of open entries would then hold its core with no VP to free it.
+  assign watermark_bound = (watermark_i > ring_size) ? ring_size : watermark_i;
 
   assign free_amount = free_valid_i ? OccupancyWidth'(free_count_i) : '0;
 
@@ -126,7 +131,7 @@ module srr_journal_ring
       validated_count_q <= validated_count_d;
       claimed_q <= claimed_d;
       space_q <= claimed_d < ring_size;
-      watermark_q <= (count_q >= watermark_i) && (count_q != validated_count_q);
+      watermark_q <= (count_q >= watermark_bound) && (count_q != validated_count_q);
     end
   end
 
