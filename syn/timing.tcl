@@ -4,7 +4,8 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # Before placement the synchronized reset net is unbuffered, so paths from the synchronizer are
-# left out here; the layout times them once the net is buffered
+# left out here. The unit layouts time each unit's reset input against the port budget, but the
+# net from the synchronizer to those inputs lies outside every unit and is timed in no run.
 set_false_path -from [get_cells u_reset_sync/*]
 
 puts "timing: worst setup paths to register data pins and outputs"
