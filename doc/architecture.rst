@@ -6,9 +6,9 @@ is written into a store journal and reaches memory only after the epoch that hol
 validated. The register writes that the cores report on their commit ports go into a
 double-buffered register checkpoint. When a unit detects an error, the sequencer discards the open
 epoch, streams the checkpoint back into the cores and restarts them at the last validation point
-(VP). What you see at the ports and registers is specified in the interface specification, which
-takes precedence where the two differ. The known differences are listed at the end of this
-document.
+(VP). What you see at the ports is specified in the interface specification and what you see in
+the registers in the register description, which take precedence where they differ from this
+document. The known differences are listed at the end of this document.
 
 The block runs on one clock (96 MHz, 10.4 ns) and one active-low reset, whose release is
 synchronized by ``srr_reset_sync``. There is no clock-domain crossing.

@@ -1,5 +1,5 @@
-Registers
-=========
+Sioule-RRU register description
+===============================
 
 The register block is an APB4 slave with a 12-bit address space and 32-bit registers. Every
 transfer whose setup phase comes after reset completes with no wait states, the first cycle
@@ -80,7 +80,7 @@ Offset Name                 Access Reset        Description
 0x204  CNT_COMMIT1          CNT    0x0000_0000  Aligned commits of context 1
 0x210  CNT_VP_INTERVAL      CNT    0x0000_0000  VPs by the interval trigger
 0x214  CNT_VP_WATERMARK     CNT    0x0000_0000  VPs by the watermark trigger
-0x218  CNT_VP_DEVICE        CNT    0x0000_0000  VPs by a device load
+0x218  CNT_VP_DEVICE        CNT    0x0000_0000  VPs by a device load or store
 0x21C  CNT_VP_SYSTEM        CNT    0x0000_0000  VPs by a trap or SYSTEM commit
 0x220  CNT_VP_DRAIN         CNT    0x0000_0000  VPs by the drain handshake
 0x224  CNT_VP_FORCE         CNT    0x0000_0000  VPs forced by COMMAND.FORCE_VP
@@ -475,8 +475,8 @@ Stuck at 1                              DONE 1, FAIL 1, FIRST 0, COUNT JournalDe
 ======================================= ==========================================
 
 An output stuck at 1 fails every entry, because each entry then sees a tag error on its clean
-tags. The signal that a testbench may force to model a stuck output is given in the interface specification
-(Verification observation points).
+tags. The signal that a testbench may force to model a stuck output is given in the interface
+specification (Verification observation points).
 
 Counters
 --------
