@@ -18,6 +18,12 @@ The block answers PSLVERR, and changes nothing, for any of the following transfe
 
 Reads never fail on a mapped address. PPROT is ignored. A read of a write-only field returns 0.
 
+A read returns the state of the cycle of its setup phase. A write takes effect at the end of its
+access phase, and it meets an event that the block flags in its setup cycle. A counter is then
+cleared and does not count that event, the error log takes that error, and a status bit stays
+set. An event flagged earlier is cleared by the write, and one flagged in the access cycle or
+later comes after it. The DRAINED event falls in the cycle before STATUS.DRAINED first reads 1.
+
 Access types used in the tables:
 
 ===== ===========================================================================
@@ -163,13 +169,15 @@ context takes its next VP, and a rollback does not clear it.
 ====== ============ ======================================================================
 Bits   Field        Description
 ====== ============ ======================================================================
-0      MODE         Mode in use (0 lockstep, 1 split)
+0      MODE         CTRL.MODE (0 lockstep, 1 split), so in the configuration window it shows
+                    the mode that RESUME enters
 1      DRAINED      The drain handshake has completed and RESUME has not been written
 2      ESCALATED    Escalation happened; holds until reset, as does the reset request
 3      STARTED      START has been written since reset
 4      DRAIN_REQ    A drain request is outstanding
 10:8   CTX0_STATE   State of context 0
-14:12  CTX1_STATE   State of context 1 (HALTED in lockstep)
+14:12  CTX1_STATE   State of context 1. It reads HALTED in lockstep and ESCALATED after an
+                    escalation.
 31:15  reserved     Read 0
 ====== ============ ======================================================================
 
@@ -186,6 +194,9 @@ Code  Name         Meaning
 5     DRAINED      Context halted at a VP with its journal empty
 6     ESCALATED    Context stopped by escalation
 ===== ============ ===================================================================
+
+After a COMMAND.DRAIN write, the state of a running context reads RUNNING until the third cycle
+after the access phase of the write, and DRAINING from that cycle on.
 
 Epoch parameters
 ----------------
@@ -263,14 +274,23 @@ Bits   Field          Description
 15:8   SYNDROME       Hsiao syndrome for ECC errors, 0 otherwise
 30:16  reserved       Read 0
 31     VALID          1 when the log holds an error. W1C: writing 1 clears the whole log and
-                      re-arms it. An error in the same cycle as the clear is logged.
+                      re-arms it. An error flagged in the setup cycle of the clear is logged.
 ====== ============== ==========================================================================
 
-**ERR_ADDR (0x084)** holds the address of the logged error: the byte address of the word for
-journal and drain errors and for a replay mismatch (the word of the re-executed load), the store
-address for a pending-store mismatch, the PC of a commit record for a commit mismatch, and 0
-where no address applies. A commit mismatch logs the PC of core 0's record of the compared pair,
-or the PC of core 1's record when core 0 presents none in that pair.
+**ERR_ADDR (0x084)** holds the address of the logged error, as listed below, and 0 where no
+address applies.
+
+======================== ===================================================================
+Error                    ERR_ADDR
+======================== ===================================================================
+Commit mismatch          PC of core 0's record of the compared pair, or of core 1's record
+                         when core 0 presents none in that pair
+AXI request mismatch     Core 0's ARADDR of the compared pair when either core presents
+                         ARVALID, else core 0's AWADDR
+Pending-store mismatch   Store address of the commit record
+Journal and drain errors Byte address of the word
+Replay mismatch          Byte address of the word of the re-executed load
+======================== ===================================================================
 
 **ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
 depend on the log being valid.
@@ -299,8 +319,8 @@ Interrupts
 ----------
 
 irq_o is high while any bit of IRQ_STATUS is set whose bit in IRQ_ENABLE is also set. A status
-bit is set by its event and cleared by writing 1 to it. When the event and the clear fall in the
-same cycle, the bit stays set.
+bit is set by its event and cleared by writing 1 to it. A bit whose event is flagged in the
+setup cycle of the clear stays set.
 
 ============ ====== ============ ==============================================================
 Bit          Status Enable       Event
@@ -366,7 +386,8 @@ Result registers (ST_J_RESULTk, ST_C_RESULTk):
 Bits   Field        Description
 ====== ============ =========================================================================
 1:0    CLASS        0 clean, 1 corrected, 2 double
-2      DATA_MATCH   The corrected info bits equal the pattern
+2      DATA_MATCH   The info bits at the decoder output, corrected when CLASS is 1, equal the
+                    pattern
 15:8   SYNDROME     Syndrome (bits 14:8 for the checkpoint code)
 ====== ============ =========================================================================
 
@@ -426,7 +447,7 @@ The run takes 49 × JournalDepth + 5 cycles, which is 6,277 cycles at 128 entrie
 layout depth of 32. Counting the access phase of the START write as cycle 0, ST_TAG_STATUS.BUSY is
 1 from cycle 1 to cycle 49 × JournalDepth + 5. From the next cycle on BUSY is 0, DONE is 1, and
 FAIL, FIRST and COUNT hold the result of the run. During the run they show the entries judged so
-far. A read of ST_TAG_STATUS returns the state of the cycle of its setup phase.
+far.
 
 A write to ST_TAG_COMMAND gets PSLVERR and has no effect while CTRL.SELFTEST is 0 or a run is in
 progress, and so does a write that leaves START at 0 or sets a reserved bit. A write to CTRL
@@ -481,18 +502,21 @@ specification (Verification observation points).
 Counters
 --------
 
-Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. A write of any value clears it.
-When a write and an event fall in the same cycle, the counter is cleared and that event is not
-counted.
+Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. A write of any value clears it, and
+an event flagged in the setup cycle of that write is not counted.
 
 * CNT_COMMIT0/1 count valid aligned commit records of the context, re-executed ones included,
   squashed ones not. In lockstep context 1 does not count.
 * CNT_VP_* count VPs of both contexts by trigger. When several triggers are pending at a VP,
   the VP counts under the first of FORCE, DRAIN, SYSTEM, DEVICE, WATERMARK, INTERVAL. Two VPs
   in one cycle with the same trigger add 2.
+* A trap or SYSTEM commit whose VP cannot be taken in the cycle of the commit halts the cores. A
+  VP can then be taken while they halt as well as the one taken once they have halted, so one
+  such instruction can add 2 to CNT_VP_SYSTEM.
 * CNT_RB_* count rollbacks of both contexts by the cause code of the error that started them.
-  Every abort of the cores counts once. A restart of the restore after an error during it, which
-  needs no new abort, is not counted.
+  An error that starts the restore again is not counted, whether it is flagged during the beats
+  or at the restart, where it aborts the cores again (see Recovery in the interface
+  specification).
 * CNT_CORRECTED counts cycles with at least one corrected error in validated data (journal or
   checkpoint).
 * CNT_UNCORRECTABLE counts cycles with at least one uncorrectable error in validated data.
