@@ -196,8 +196,8 @@ OKAY, or the RRESP of the memory read if the load needed one.
 The following rules hold for every core port:
 
 * The port accepts at most one new request per cycle.
-* The requests of one core are served in acceptance order. When a write and a read of one core
-  are accepted in the same cycle, the write comes first, so the read sees the write.
+* The requests of one core are served in acceptance order. A load presented in the cycle in
+  which a store of its core is accepted is accepted in a later cycle, and it sees the store.
 * B responses come in the order of acceptance of the stores, R responses in the order of the
   loads.
 * A store is accepted only while its context's journal ring has an entry free for it, even if
@@ -225,9 +225,9 @@ and is withheld otherwise. This happens only when core 1 has left core 0's path 
 core 1 that skips a store, for example), in the cycles between the request compare and the
 squash of the recovery, so core 1 never receives a response to a request it did not make.
 
-The mirror does not hold while the context recovers or does not run. From the cycle an error is
-registered until the restart of each core, and while the context is halted, drained or
-escalated, each port answers its own core (see `Recovery`_).
+The mirror does not hold while the context recovers or does not run. During a rollback, in the
+cycles given in `Recovery`_, and while the context is halted, drained or escalated, each port
+answers its own core.
 
 Order between the cores
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -381,8 +381,10 @@ Reads
 
 A normal load reads memory only when some lane it needs cannot be supplied from the journal, and
 only after its journal lookup. An RRESP of SLVERR or DECERR is passed to the core in RRESP and is
-not logged. A memory response owed to a load that was squashed by a rollback is dropped when it
-arrives. A device load is described in `Device regions`_.
+not logged. The memory read of a normal load that a rollback squashes may still be issued, also
+after the restart, if the block has not yet presented it. Its response is dropped when it
+arrives, as is every response owed to a squashed load. A device load is described in `Device
+regions`_.
 
 BREADY and RREADY can be low for any number of cycles. There is no limit on how long memory may
 take to answer.
@@ -557,8 +559,7 @@ When a lane would come from memory while an older validated entry has that byte,
 until the older entry has drained, and then reads memory. The result is that every lane of a load
 answer holds the newest byte stored to it by the load's own context before the load was accepted,
 or, if the context has never stored to that byte or its store has drained, the byte in memory.
-A store accepted in the same cycle as the load counts as before it. Stores accepted after the
-load are never seen by it.
+Stores accepted after the load are never seen by it.
 
 A load may need two journal reads, one for the open entry and one for the newest validated entry.
 When both entries sit in the same SRAM bank the load takes one cycle more. In split mode that is
@@ -580,9 +581,9 @@ Load latency
 ~~~~~~~~~~~~
 
 The load latency is counted from the cycle of the AR handshake to the cycle of the R handshake,
-with RREADY high. It is made of the core-port queue,
-the two-stage journal match, the journal SRAM read (2 cycles, the macro output is registered),
-the decode and merge, and the memory read where one is needed.
+with RREADY high. It is made of the core-port queue, the two-stage journal match, the journal
+SRAM read (2 cycles, the macro output is registered), the decode and merge, and the memory read
+where one is needed.
 
 .. list-table:: Load latency in cycles (measured by ``make perf``)
    :header-rows: 1
@@ -592,8 +593,8 @@ the decode and merge, and the memory read where one is needed.
      - Lockstep
      - Split
    * - Memory only
-     - 9 + L
-     - 9 + L to 10 + L
+     - 8 + L
+     - 8 + L to 9 + L
    * - In-flight store table only
      - 6
      - 6 to 7
@@ -607,16 +608,16 @@ the decode and merge, and the memory read where one is needed.
      - 10
      - 10 to 11
    * - One journal entry and memory
-     - 9 + L
-     - 9 + L
+     - 8 + L
+     - 8 + L
 
 L is the memory's read latency, from its AR handshake to its R handshake. The figures come from
-the ``load_latency`` test, which ``make perf`` runs with L = 4 cycles, memory writes held 200
-cycles so that validated entries stay in the journal, and no traffic other than the test
-program's. Where a range is given, the loads of one class differed by a cycle between the cores
-or iterations. Each load is classed by the lanes
-that its journal lookup finds in the in-flight table and in the supplying entries. In split mode
-a core owns one bank, so two entries always share it. A load whose lane must wait for an older
+the ``load_latency`` test, which ``make perf`` runs with L = 5 cycles (a read latency setting of 4
+in the memory model), memory writes held 200 cycles so that validated entries stay in the
+journal, and no traffic other than the test program's. Where a range is given, the loads of one
+class differed by a cycle between the cores or iterations. Each load is classed by the lanes that
+its journal lookup finds in the in-flight table and in the supplying entries. In split mode a
+core owns one bank, so two entries always share it. A load whose lane must wait for an older
 validated entry to drain takes as long as that drain, which depends on the memory's write
 latency.
 
@@ -773,7 +774,8 @@ In lockstep:
 * Outside a rollback, ``halt`` toward core 1 is ``halt`` toward core 0 delayed by two cycles, so
   that core 1 stops at the same instruction as core 0.
 * Core 1's restart comes two cycles after core 0's, with the same PC, which re-establishes the
-  stagger. File 0 supplies both cores.
+  stagger. An error flagged from core 0's restart to core 1's restart withholds core 1's restart
+  and starts the restore again (see `Recovery`_). File 0 supplies both cores.
 
 START boots every core of the mode: beats with zeros in x1 to x31 and the boot address as PC,
 then the restart at the boot address. The same values are written into the checkpoint. In
@@ -831,7 +833,8 @@ stores are still landing (see `Journal errors at a VP`_).
      - Rollback
      - Not applicable
 
-The error flag of an error is the cycle in which the block detects it. A parity input that is
+The error flag of an error is the cycle in which the block detects it. A SLVERR or DECERR on a
+drain write (cause 10) is flagged three cycles after its B handshake. A parity input that is
 high in cycle t is flagged together with the commit record that the core presents in cycle t,
 that is, in the cycle in which that record reaches the aligned stream (t+1, or t+3 for core 0 in
 lockstep). No VP of the context can be taken in that cycle, so the record of cycle t always
@@ -987,8 +990,9 @@ this many cycles after the first flag, with the core bounds of `Requirements on 
      - 8
      - 7
 
-Every flagged error of a context that runs, aborts or restores stops the drain in its own cycle,
-so from the first flag of such an error no new AW is presented on the memory port.
+Every flagged error of a context that runs, aborts or restores stops the drain in its own cycle.
+An AW already on its way to the memory port may still be presented in the flag cycle, and no new
+AW is presented in the cycle after it.
 
 Trap and SYSTEM window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1011,22 +1015,31 @@ restore, and restarts the cores. Stores of a closing epoch that are still landin
 `Conditions`_) are not part of the open epoch and are kept. The drain keeps running during the
 whole rollback, apart from a pause of one cycle when the error is reported.
 
-From the cycle the error is registered until the restart of each core, the core's port:
+From the cycle after ``abort`` rises until the restart of each core, the core's port:
 
 * accepts every request of its own core at once, whatever the journal space or a deferral hold,
   and answers it with no side effect, and
 * still answers every read or write that it accepted before the rollback, before the restart.
 
+In lockstep, core 1's port first answers the responses that core 1 is still owed, and once core 1
+has taken them the port accepts core 1's requests at once. A B or R beat already presented to a
+core is held unchanged until its handshake, as AXI4 requires.
+
 The response code and read data of these answers carry no meaning, and the core discards them.
-The commit records of the context, those still in the stagger line included, are ignored. A
-memory response owed to a squashed load is dropped when it arrives. A device read already issued
-is not squashed (see `Device loads`_).
+The commit records of the context, those still in the stagger line included, are ignored. The
+memory read of a squashed load is handled as in `Reads`_. A device read already issued is not
+squashed (see `Device loads`_).
 
 From the error flag to the restart of the last core of the context takes 48 cycles or fewer,
 whatever the drain backlog. An error of the context that would roll back and is flagged during
 the restore (a parity input of one of its cores, for example) starts the beats again without a
-new abort, and the 48-cycle bound then runs from that latest flag. A single error in the
-checkpoint stream is corrected on the fly, and a double error escalates.
+new abort, and the 48-cycle bound then runs from that latest flag. Such an error flagged in the
+restart cycle of the last core (split mode), or from core 0's restart to core 1's restart
+(lockstep), aborts the cores again, withholds core 1's pending restart and starts the restore
+again. It counts toward RETRY_LIMIT like any restart of the restore and is not counted in
+CNT_RB_*, and recovery ends within 48 cycles of its flag. An error flagged after the restart of
+the last core starts a new rollback. A single error in the checkpoint stream is corrected on the
+fly, and a double error escalates.
 
 Escalation
 ~~~~~~~~~~
@@ -1118,8 +1131,9 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - A store and a load of one core to one word, accepted in the same cycle
-     - The store comes first. The load returns the stored bytes.
+   * - A store and a load of one core to one word, presented in the same cycle
+     - The store is accepted first and the load in a later cycle. The load returns the stored
+       bytes.
    * - A store followed in the next cycle by a load of the same word
      - The load returns the stored bytes (from the in-flight store table).
    * - Two partial stores of one core to one word, one cycle apart
@@ -1148,6 +1162,10 @@ Requests that meet
    * - An error during a restore
      - The beats start again without a new abort. Recovery ends 48 cycles or less after the
        latest flag.
+   * - An error in the restart cycle of the last core (split), or from core 0's restart to core
+       1's restart (lockstep)
+     - The cores are aborted again, core 1's pending restart is withheld, and the restore starts
+       again. Recovery ends 48 cycles or less after that flag (see `Recovery`_).
    * - Any store after an accepted device store of the same context, same epoch
      - Held at AWREADY until the VP, then stored into the next epoch. A second device store to
        the same word reaches the device after the first, and both reach it once.
@@ -1191,9 +1209,10 @@ Requests that meet
      - PSLVERR. The register keeps its value.
    * - COMMAND.DRAIN during a rollback
      - The rollback completes first, then the handshake proceeds.
-   * - An APB write and a hardware event on one status bit or counter in one cycle
-     - See `Registers`_: a status bit stays set, a counter is cleared and the event is not
-       counted.
+   * - An APB write to a status bit or counter and a hardware event on it
+     - An event flagged in the setup cycle of the write leaves a status bit set and is not counted
+       by the cleared counter. The other cycles are given in the introduction of the register
+       description.
 
 Registers
 ---------
