@@ -949,21 +949,18 @@ Budgets
    * - Clock
      - 10.4 ns
      - Two-stage match (compare, then one-hot select), SRAM output registered before the
-       decoders, forwarding merge in a separate stage. ``make synth`` reports +1.98 ns of setup
-       slack at the slow corner before placement.
+       decoders, forwarding merge in a separate stage. The setup slack that ``make synth``
+       reports is given in the README (Measured results).
    * - Recovery
      - 48 cycles
      - D+27 in lockstep and D+23 in split mode by the sequence above, 29 cycles from core 0's
-       parity pin in lockstep. Before the lockstep abort waited for the stagger line, the
-       top-level runs measured at most 23 cycles from abort to the last restart, and 32 with a
-       second error during the restore (``restore_error``). With a second error flagged in the
-       cycle of the last restore beat, ``make unit-sequencer`` measures 22 cycles from that flag
-       to core 1's restart in lockstep and 20 in split mode.
+       parity pin in lockstep. The measured recovery times are given in the README (Measured
+       results).
    * - Commit-rate loss
      - Under 2% at interval 256
-     - ``make perf`` measured 0.00% in both modes after the epoch close of `Validation points`_,
-       and 0.74% in lockstep and 3.08% in split mode before it, when most split-mode VPs ran into
-       the write hold.
+     - Met in both modes by the epoch close of `Validation points`_, which lets the VP of a
+       trigger be taken while stores of the closing epoch are still landing. ``make perf``
+       measures the loss (README, Measured results).
    * - SRAM ports
      - 1 access per bank per cycle
      - As planned, with a rotating four-way arbiter per bank
@@ -972,12 +969,13 @@ Budgets
      - 2 banks of 64 rows by 40 bits
    * - Flops
      - About 16,500
-     - 21,505 flops after ``make synth``
+     - Above the budget. The count after ``make synth`` is given in the README (Measured results).
    * - Cells
      - About 55,000
-     - 130,899 after ``make synth``, with 272 clock gates and the two macros, far above the
-       budget. The README breaks the figures down by unit. The layout runs unit by unit at a
-       journal depth of 32, because the design at that depth is still past 90,000 cells.
+     - Far above the budget. The count after ``make synth``, with the clock gates and the two
+       macros, is given in the README (Measured results), and its section Synthesis by unit
+       breaks it down by unit. The layout runs unit by unit at a journal depth of 32, because the
+       design at that depth is still past 90,000 cells.
 
 Where the rules sit
 -------------------
