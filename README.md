@@ -289,8 +289,8 @@ The same properties are concurrent assertions in these bound checkers, listed in
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Commit-rate loss, lockstep, interval 256 | under 2% | 0.00% | yes | `make perf` |
-| Commit-rate loss, split, interval 256 | under 2% | 0.00% (both cores) | yes | `make perf` |
+| Commit-rate loss, lockstep, interval 256, one store in four instructions to consecutive words, 20-cycle write latency, 8 writes outstanding | under 2% | 0.00% | yes | `make perf` |
+| Commit-rate loss, split, interval 256, each core one store in four instructions to consecutive words, 20-cycle write latency, 8 writes outstanding | under 2% | 0.00% (both cores). The drain packs the consecutive words into 4-beat bursts. Eight writes of about 20 cycles carry at most about 0.4 single-beat writes per cycle, less than the 0.5 stores per cycle of the two cores, so in split mode stores that share no burst lose about a quarter of the commit rate with any design | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
 | Recovery, error flag to restart of the last core, top level | 48 cycles | 26 cycles, worst of 5,893 rollbacks in the 28 top-level runs with rollbacks of that `.ci/run` and the 16 shards of `make campaign` (`campaign` seed 1 and `campaign_ci`, flag from the commit compare) | yes | `make recovery` after `make top-test` or `make campaign` |
