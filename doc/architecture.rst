@@ -348,15 +348,15 @@ decode as usual (``a_repair_keeps_landed_fields`` in ``srr_journal_checker.sv``)
 
 Such a store can also land in a failing entry that the repair has not picked, because it is busy
 with a lower entry or its last outcome has not been taken. The landing writes correct fields and
-check bits, since the store decided before the VP, so the tag check clears and the entry would
-never be picked. The repair therefore notes a landing in any repair candidate other than the
-entry it holds or picks in that cycle, with the landed word address. When it is next idle with
-no outcome waiting, it loads the note into its outcome register as a corrected cause 7 instead of
-starting a new repair. While the note waits, the write stage requests no bank, so no second
-landing can overwrite it. The hold ends when the repair is next idle, after at most one repair
-and the report of its outcome, and it only delays the close of the epoch. ``a_rewrite_reported`` in ``srr_journal_checker.sv``
-checks that every landing over a failing tag of validated data is followed by a corrected report
-of its word.
+check bits, since the store decided before the VP, so the tag check clears and the entry would never
+be picked. The repair therefore notes a landing in any repair candidate other than the entry it
+holds or picks in that cycle, with the landed word address. When it is next idle with no outcome
+waiting, it loads the note into its outcome register as a corrected cause 7 instead of starting a
+new repair. While the note waits, the write stage requests no bank, so no second landing can
+overwrite it. The hold ends when the repair is next idle, after at most one repair and the report of
+its outcome, and it only delays the close of the epoch. ``a_rewrite_reported`` in
+``srr_journal_checker.sv`` checks that every landing over a failing tag of validated data is
+followed by a corrected report of its word.
 
 A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
 only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
@@ -416,14 +416,14 @@ loads per core in its load table.
    * - Memory
      - R arrival at forwarding + 1 (4 with memory answering in 2)
 
-A lane that would come from memory while an older validated entry of the word still holds that
-byte makes the load wait. Because entries drain in ring order, the load records the ring's
-validated count at the lookup and counts it down by the entries the ring frees, read from the
-movement of its head. It reads memory once the count reaches zero, which is when every entry
-validated at the lookup, the older entry among them, has drained. This can wait longer than the
-older entry alone needs, and it holds no slot. Device loads take all lanes from memory with AxCACHE 0, and
-their reads are issued only when the sequencer releases them at the port. Forwarding reports a
-decode as busy for the sequencer from the read request of an open entry until its decode.
+A lane that would come from memory while an older validated entry of the word still holds that byte
+makes the load wait. Because entries drain in ring order, the load records the ring's validated
+count at the lookup and counts it down by the entries the ring frees, read from the movement of its
+head. It reads memory once the count reaches zero, which is when every entry validated at the
+lookup, the older entry among them, has drained. This can wait longer than the older entry alone
+needs, and it holds no slot. Device loads take all lanes from memory with AxCACHE 0, and their reads
+are issued only when the sequencer releases them at the port. Forwarding reports a decode as busy
+for the sequencer from the read request of an open entry until its decode.
 
 The ``newer_validated`` flags that pick the newest validated entry carry no code. An upset that
 clears the flag of an older entry would leave two candidates, and the OR of their masks and slot
@@ -678,17 +678,17 @@ The trap window counts the trap and SYSTEM retirements that the commit interface
 of squash and stagger. A SYSTEM instruction that retires while the abort takes effect, or that
 is still in the stagger line, therefore turns the rollback into an escalation.
 
-An error report that would roll back and reaches the sequencer before the restart of the
-context's first core starts the stream again with no new abort. A restart that the checkpoint has
-already registered is then withheld by the new restore pulse, so a report in the cycle of the last
-beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
-after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
-context is still restoring, that abort restarts the restore and is not counted as a new
-rollback. No core therefore restarts with abort or halt high. A report that would roll back and
-reaches the sequencer while the context aborts changes nothing, since the abort already discards
-the epoch. The parity inputs are not masked by the commit squash, so a parity pin held high
-restarts the restore and counts toward the retry limit once the abort has ended. The drain keeps running through
-the whole sequence, apart from the one-cycle hold described below.
+An error report that would roll back and reaches the sequencer before the restart of the context's
+first core starts the stream again with no new abort. A restart that the checkpoint has already
+registered is then withheld by the new restore pulse, so a report in the cycle of the last beat is
+covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle after it,
+starts a new abort, and the abort withholds core 1's pending restart. Because the context is still
+restoring, that abort restarts the restore and is not counted as a new rollback. No core therefore
+restarts with abort or halt high. A report that would roll back and reaches the sequencer while the
+context aborts changes nothing, since the abort already discards the epoch. The parity inputs are
+not masked by the commit squash, so a parity pin held high restarts the restore and counts toward
+the retry limit once the abort has ended. The drain keeps running through the whole sequence, apart
+from the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
@@ -821,11 +821,11 @@ it, selected by a registered copy of CTRL.SELFTEST.
        B and R valids that qualify the ready bits. The words are built as for the commit
        comparator, from the request pattern and flip registers.
 
-Each site computes its verdict (class, syndrome and whether the corrected info equals the
-pattern), and ``srr_apb_selftest`` captures every verdict in each cycle while CTRL.SELFTEST is 1.
-A result is readable 4 cycles after the write that set its pattern: pattern register, code-word
-register, decoder register, result register. Each site masks its error report while self-test is
-on, so no verdict reaches the sequencer.
+Each site computes its verdict (class, syndrome and whether the info bits at the decoder output,
+corrected when the class is 1, equal the pattern), and ``srr_apb_selftest`` captures every
+verdict in each cycle while CTRL.SELFTEST is 1. A result is readable 4 cycles after the write
+that set its pattern: pattern register, code-word register, decoder register, result register.
+Each site masks its error report while self-test is on, so no verdict reaches the sequencer.
 
 Tag checkers
 ~~~~~~~~~~~~

@@ -539,9 +539,10 @@ every flip of one or two of the 42 tag bits is detected (`Tag errors`_).
 
 When the ring holds WATERMARK entries or more and the open epoch is not empty, the watermark
 trigger asks for an early VP. A threshold above the size of the ring acts as the ring size, so
-at a JournalDepth below 128 the trigger is raised at the latest when the ring is full. The VP is taken even while the core waits at AWREADY on a full
-ring, because a store that has not been accepted does not block it. A full journal with memory
-stalled therefore holds the core until the drain frees entries, and loses nothing.
+at a JournalDepth below 128 the trigger is raised at the latest when the ring is full. The VP is
+taken even while the core waits at AWREADY on a full ring, because a store that has not been
+accepted does not block it. A full journal with memory stalled therefore holds the core until the
+drain frees entries, and loses nothing.
 
 Loads
 -----
@@ -774,8 +775,8 @@ In lockstep:
 * Outside a rollback, ``halt`` toward core 1 is ``halt`` toward core 0 delayed by two cycles, so
   that core 1 stops at the same instruction as core 0.
 * Core 1's restart comes two cycles after core 0's, with the same PC, which re-establishes the
-  stagger. An error flagged from core 0's restart to core 1's restart withholds core 1's restart
-  and starts the restore again (see `Recovery`_). File 0 supplies both cores.
+  stagger. An error flagged in the cycle of core 0's restart or in the next cycle withholds core
+  1's restart and starts the restore again (see `Recovery`_). File 0 supplies both cores.
 
 START boots every core of the mode: beats with zeros in x1 to x31 and the boot address as PC,
 then the restart at the boot address. The same values are written into the checkpoint. In
@@ -1031,15 +1032,15 @@ memory read of a squashed load is handled as in `Reads`_. A device read already 
 squashed (see `Device loads`_).
 
 From the error flag to the restart of the last core of the context takes 48 cycles or fewer,
-whatever the drain backlog. An error of the context that would roll back and is flagged during
-the restore (a parity input of one of its cores, for example) starts the beats again without a
-new abort, and the 48-cycle bound then runs from that latest flag. Such an error flagged in the
-restart cycle of the last core (split mode), or from core 0's restart to core 1's restart
-(lockstep), aborts the cores again, withholds core 1's pending restart and starts the restore
-again. It counts toward RETRY_LIMIT like any restart of the restore and is not counted in
-CNT_RB_*, and recovery ends within 48 cycles of its flag. An error flagged after the restart of
-the last core starts a new rollback. A single error in the checkpoint stream is corrected on the
-fly, and a double error escalates.
+whatever the drain backlog. An error of the context that would roll back and is flagged during the
+restore (a parity input of one of its cores, for example) starts the beats again without a new
+abort, and the 48-cycle bound then runs from that latest flag. Such an error flagged in the restart
+cycle of the last core (split mode), or from core 0's restart to core 1's restart (lockstep), aborts
+the cores again, withholds core 1's restart if it is still to come, and starts the restore again. It
+counts toward RETRY_LIMIT like any restart of the restore and is not counted in CNT_RB_*, and
+recovery ends within 48 cycles of its flag. An error flagged after the restart of the last core
+starts a new rollback. A single error in the checkpoint stream is corrected on the fly, and a double
+error escalates.
 
 Escalation
 ~~~~~~~~~~
@@ -1164,8 +1165,8 @@ Requests that meet
        latest flag.
    * - An error in the restart cycle of the last core (split), or from core 0's restart to core
        1's restart (lockstep)
-     - The cores are aborted again, core 1's pending restart is withheld, and the restore starts
-       again. Recovery ends 48 cycles or less after that flag (see `Recovery`_).
+     - The cores are aborted again, core 1's restart is withheld if it is still to come, and the
+       restore starts again. Recovery ends 48 cycles or less after that flag (see `Recovery`_).
    * - Any store after an accepted device store of the same context, same epoch
      - Held at AWREADY until the VP, then stored into the next epoch. A second device store to
        the same word reaches the device after the first, and both reach it once.

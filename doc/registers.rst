@@ -20,8 +20,8 @@ Reads never fail on a mapped address. PPROT is ignored. A read of a write-only f
 
 A read returns the state of the cycle of its setup phase. A write takes effect at the end of its
 access phase, and it meets an event that the block flags in its setup cycle. A counter is then
-cleared and does not count that event, the error log takes that error, and a status bit stays
-set. An event flagged earlier is cleared by the write, and one flagged in the access cycle or
+cleared and does not count that event, a cleared error log takes that error, and a status bit
+stays set. An event flagged earlier is cleared by the write, and one flagged in the access cycle or
 later comes after it. The DRAINED event falls in the cycle before STATUS.DRAINED first reads 1.
 
 Access types used in the tables:
