@@ -1022,7 +1022,7 @@ From the cycle after ``abort`` rises until the restart of each core, the core's 
   and answers it with no side effect, and
 * still answers every read or write that it accepted before the rollback, before the restart.
 
-In lockstep, core 1's port first answers the responses that core 1 is still owed, and once core 1
+In lockstep, core 1's port first sends core 1 the responses that it is still owed, and once core 1
 has taken them the port accepts core 1's requests at once. A B or R beat already presented to a
 core is held unchanged until its handshake, as AXI4 requires.
 
