@@ -6,9 +6,9 @@ is written into a store journal and reaches memory only after the epoch that hol
 validated. The register writes that the cores report on their commit ports go into a
 double-buffered register checkpoint. When a unit detects an error, the sequencer discards the open
 epoch, streams the checkpoint back into the cores and restarts them at the last validation point
-(VP). What you see at the ports and registers is specified in the interface specification, which
-takes precedence where the two differ. The known differences are listed at the end of this
-document.
+(VP). What you see at the ports is specified in the interface specification and what you see in
+the registers in the register description, which take precedence where they differ from this
+document. The known differences are listed at the end of this document.
 
 The block runs on one clock (96 MHz, 10.4 ns) and one active-low reset, whose release is
 synchronized by ``srr_reset_sync``. There is no clock-domain crossing.
@@ -348,15 +348,15 @@ decode as usual (``a_repair_keeps_landed_fields`` in ``srr_journal_checker.sv``)
 
 Such a store can also land in a failing entry that the repair has not picked, because it is busy
 with a lower entry or its last outcome has not been taken. The landing writes correct fields and
-check bits, since the store decided before the VP, so the tag check clears and the entry would
-never be picked. The repair therefore notes a landing in any repair candidate other than the
-entry it holds or picks in that cycle, with the landed word address. When it is next idle with
-no outcome waiting, it loads the note into its outcome register as a corrected cause 7 instead of
-starting a new repair. While the note waits, the write stage requests no bank, so no second
-landing can overwrite it. The hold ends when the repair is next idle, after at most one repair
-and the report of its outcome, and it only delays the close of the epoch. ``a_rewrite_reported`` in ``srr_journal_checker.sv``
-checks that every landing over a failing tag of validated data is followed by a corrected report
-of its word.
+check bits, since the store decided before the VP, so the tag check clears and the entry would never
+be picked. The repair therefore notes a landing in any repair candidate other than the entry it
+holds or picks in that cycle, with the landed word address. When it is next idle with no outcome
+waiting, it loads the note into its outcome register as a corrected cause 7 instead of starting a
+new repair. While the note waits, the write stage requests no bank, so no second landing can
+overwrite it. The hold ends when the repair is next idle, after at most one repair and the report of
+its outcome, and it only delays the close of the epoch. ``a_rewrite_reported`` in
+``srr_journal_checker.sv`` checks that every landing over a failing tag of validated data is
+followed by a corrected report of its word.
 
 A corrected outcome waits behind every other error report of the ring, and an uncorrectable one
 only behind a journal state error. While a free waits, the drain sets BREADY low, so at most one
@@ -416,14 +416,14 @@ loads per core in its load table.
    * - Memory
      - R arrival at forwarding + 1 (4 with memory answering in 2)
 
-A lane that would come from memory while an older validated entry of the word still holds that
-byte makes the load wait. Because entries drain in ring order, the load records the ring's
-validated count at the lookup and counts it down by the entries the ring frees, read from the
-movement of its head. It reads memory once the count reaches zero, which is when every entry
-validated at the lookup, the older entry among them, has drained. This can wait longer than the
-older entry alone needs, and it holds no slot. Device loads take all lanes from memory with AxCACHE 0, and
-their reads are issued only when the sequencer releases them at the port. Forwarding reports a
-decode as busy for the sequencer from the read request of an open entry until its decode.
+A lane that would come from memory while an older validated entry of the word still holds that byte
+makes the load wait. Because entries drain in ring order, the load records the ring's validated
+count at the lookup and counts it down by the entries the ring frees, read from the movement of its
+head. It reads memory once the count reaches zero, which is when every entry validated at the
+lookup, the older entry among them, has drained. This can wait longer than the older entry alone
+needs, and it holds no slot. Device loads take all lanes from memory with AxCACHE 0, and their reads
+are issued only when the sequencer releases them at the port. Forwarding reports a decode as busy
+for the sequencer from the read request of an open entry until its decode.
 
 The ``newer_validated`` flags that pick the newest validated entry carry no code. An upset that
 clears the flag of an older entry would leave two candidates, and the OR of their masks and slot
@@ -678,17 +678,17 @@ The trap window counts the trap and SYSTEM retirements that the commit interface
 of squash and stagger. A SYSTEM instruction that retires while the abort takes effect, or that
 is still in the stagger line, therefore turns the rollback into an escalation.
 
-An error report that would roll back and reaches the sequencer before the restart of the
-context's first core starts the stream again with no new abort. A restart that the checkpoint has
-already registered is then withheld by the new restore pulse, so a report in the cycle of the last
-beat is covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle
-after it, starts a new abort, and the abort withholds core 1's pending restart. Because the
-context is still restoring, that abort restarts the restore and is not counted as a new
-rollback. No core therefore restarts with abort or halt high. A report that would roll back and
-reaches the sequencer while the context aborts changes nothing, since the abort already discards
-the epoch. The parity inputs are not masked by the commit squash, so a parity pin held high
-restarts the restore and counts toward the retry limit once the abort has ended. The drain keeps running through
-the whole sequence, apart from the one-cycle hold described below.
+An error report that would roll back and reaches the sequencer before the restart of the context's
+first core starts the stream again with no new abort. A restart that the checkpoint has already
+registered is then withheld by the new restore pulse, so a report in the cycle of the last beat is
+covered as well. A later report, in lockstep one in core 0's restart cycle or in the cycle after it,
+starts a new abort, and the abort withholds core 1's pending restart. Because the context is still
+restoring, that abort restarts the restore and is not counted as a new rollback. No core therefore
+restarts with abort or halt high. A report that would roll back and reaches the sequencer while the
+context aborts changes nothing, since the abort already discards the epoch. The parity inputs are
+not masked by the commit squash, so a parity pin held high restarts the restore and counts toward
+the retry limit once the abort has ended. The drain keeps running through the whole sequence, apart
+from the one-cycle hold described below.
 
 An uncorrectable error in validated data, a journal state error, a rollback with the retry count
 at RETRY_LIMIT, or an error in the trap window escalates instead. At D+2 both contexts stop, the
@@ -821,11 +821,11 @@ it, selected by a registered copy of CTRL.SELFTEST.
        B and R valids that qualify the ready bits. The words are built as for the commit
        comparator, from the request pattern and flip registers.
 
-Each site computes its verdict (class, syndrome and whether the corrected info equals the
-pattern), and ``srr_apb_selftest`` captures every verdict in each cycle while CTRL.SELFTEST is 1.
-A result is readable 4 cycles after the write that set its pattern: pattern register, code-word
-register, decoder register, result register. Each site masks its error report while self-test is
-on, so no verdict reaches the sequencer.
+Each site computes its verdict (class, syndrome and whether the info bits at the decoder output,
+corrected when the class is 1, equal the pattern), and ``srr_apb_selftest`` captures every
+verdict in each cycle while CTRL.SELFTEST is 1. A result is readable 4 cycles after the write
+that set its pattern: pattern register, code-word register, decoder register, result register.
+Each site masks its error report while self-test is on, so no verdict reaches the sequencer.
 
 Tag checkers
 ~~~~~~~~~~~~
@@ -949,21 +949,18 @@ Budgets
    * - Clock
      - 10.4 ns
      - Two-stage match (compare, then one-hot select), SRAM output registered before the
-       decoders, forwarding merge in a separate stage. ``make synth`` reports +1.98 ns of setup
-       slack at the slow corner before placement.
+       decoders, forwarding merge in a separate stage. The setup slack that ``make synth``
+       reports is given in the README (Measured results).
    * - Recovery
      - 48 cycles
      - D+27 in lockstep and D+23 in split mode by the sequence above, 29 cycles from core 0's
-       parity pin in lockstep. Before the lockstep abort waited for the stagger line, the
-       top-level runs measured at most 23 cycles from abort to the last restart, and 32 with a
-       second error during the restore (``restore_error``). With a second error flagged in the
-       cycle of the last restore beat, ``make unit-sequencer`` measures 22 cycles from that flag
-       to core 1's restart in lockstep and 20 in split mode.
+       parity pin in lockstep. The measured recovery times are given in the README (Measured
+       results).
    * - Commit-rate loss
      - Under 2% at interval 256
-     - ``make perf`` measured 0.00% in both modes after the epoch close of `Validation points`_,
-       and 0.74% in lockstep and 3.08% in split mode before it, when most split-mode VPs ran into
-       the write hold.
+     - Met in both modes by the epoch close of `Validation points`_, which lets the VP of a
+       trigger be taken while stores of the closing epoch are still landing. ``make perf``
+       measures the loss (README, Measured results).
    * - SRAM ports
      - 1 access per bank per cycle
      - As planned, with a rotating four-way arbiter per bank
@@ -972,12 +969,13 @@ Budgets
      - 2 banks of 64 rows by 40 bits
    * - Flops
      - About 16,500
-     - 21,505 flops after ``make synth``
+     - Above the budget. The count after ``make synth`` is given in the README (Measured results).
    * - Cells
      - About 55,000
-     - 130,899 after ``make synth``, with 272 clock gates and the two macros, far above the
-       budget. The README breaks the figures down by unit. The layout runs unit by unit at a
-       journal depth of 32, because the design at that depth is still past 90,000 cells.
+     - Far above the budget. The count after ``make synth``, with the clock gates and the two
+       macros, is given in the README (Measured results), and its section Synthesis by unit
+       breaks it down by unit. The layout runs unit by unit at a journal depth of 32, because the
+       design at that depth is still past 90,000 cells.
 
 Where the rules sit
 -------------------
