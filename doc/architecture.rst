@@ -607,10 +607,9 @@ bank r for split ring r) and hands the tag array and forwarding one closing bit 
 ``a_no_open_tag_report_in_close`` in ``srr_journal_checker.sv`` and ``a_closing_read_validated``
 in ``srr_forward_checker.sv`` check that no error of a closing ring is reported as open data.
 
-An earlier rule required the in-flight table to be empty at the VP. A store spends its port-queue
-cycle and three cycles in the table, so with one store every four cycles the conditions never
-held, every watermark VP ran into the write hold, and split mode lost about 3% of its commit rate
-to that hold alone (`make perf` stall table).
+The VP does not wait for an empty in-flight table. A store spends its port-queue cycle and three
+cycles in the table, so with one store every four cycles the table is seldom empty, and a VP that
+waited for it would run into the write hold at every watermark trigger.
 
 A trigger that has waited 8 cycles in the running state raises the write hold toward the ports
 until the VP. A trap or SYSTEM commit that cannot take its VP in the cycle of the commit halts the

@@ -680,8 +680,8 @@ Findings
      - Fixed in the sequencer. It keeps one report slot for the log. A rollback's own report
        waits in the slot until its abort ends and is then logged, with cause 12 if the context's
        own trap or SYSTEM record escalates the abort. Every report that either context flags
-       while the slot is full is dropped. The Error log section of the interface specification
-       now says so, and it gives one rule for an escalation after a logged or held error: the
+       while the slot is full is dropped. The Error log section of the register description now
+       says so, and it gives one rule for an escalation after a logged or held error: the
        log keeps the earlier error, and a held report that a SYSTEM record escalates is logged
        with cause 12.
      - ``log_order`` (new in ``make unit-sequencer``) has four cases. In lockstep a parity

@@ -1219,7 +1219,7 @@ Registers
 ---------
 
 The APB4 registers, their access rules and their timing against the events that they count,
-log or flag are specified in the register description.
+log or flag are specified in the register description (``doc/registers.rst``).
 
 Verification observation points
 -------------------------------

@@ -47,8 +47,9 @@ point.
   verdict.
 - APB4 register block with a C header (`sw/srr_regs.h`).
 
-The specification is `doc/interface.rst`, the design description `doc/architecture.rst`, and the
-review of the plan `doc/design_review.rst`.
+The specification is `doc/interface.rst` for the ports and behaviour and `doc/registers.rst` for
+the registers. The design description is `doc/architecture.rst`, and the review of the plan
+`doc/design_review.rst`.
 
 ## Running it
 
