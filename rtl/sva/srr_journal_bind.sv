@@ -29,6 +29,7 @@ bind srr_journal srr_journal_checker #(
     .seq_journal_validate_i           (seq_journal_validate_i),
     .seq_journal_discard_i            (seq_journal_discard_i),
     .journal_seq_insert_idle_o        (journal_seq_insert_idle_o),
+    .journal_seq_watermark_o          (journal_seq_watermark_o),
     .ring_validate                    (ring_validate),
     .ring_discard                     (ring_discard),
     .validate_pending_q               (validate_pending_q),

@@ -31,6 +31,7 @@ module srr_journal_checker
     input logic [NumContexts-1:0] seq_journal_validate_i,
     input logic [NumContexts-1:0] seq_journal_discard_i,
     input logic [NumContexts-1:0] journal_seq_insert_idle_o,
+    input logic [NumContexts-1:0] journal_seq_watermark_o,
     input logic [NumContexts-1:0] ring_validate,
     input logic [NumContexts-1:0] ring_discard,
     input logic [NumContexts-1:0] validate_pending_q,
@@ -70,6 +71,7 @@ module srr_journal_checker
 );
 
   localparam int unsigned SlotBits = $clog2(JournalDepth);
+  localparam int unsigned WatermarkDelay = 1;
 
   logic           [NumContexts-1:0][OccupancyWidth-1:0] ring_size;
   srr_slot_t      [NumContexts-1:0]                     position_mask;
@@ -334,6 +336,13 @@ module srr_journal_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_discard[ring] && !mode_change |=>
         ring_claimed[ring] == journal_rings_o[ring].validated_count);
+
+    // A full ring with an open epoch asks for a VP at any WATERMARK, so the drain can make room
+    a_watermark_full_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_active[ring] && journal_rings_o[ring].count == ring_size[ring] &&
+        journal_rings_o[ring].validated_count != journal_rings_o[ring].count |->
+        ##[0:WatermarkDelay] journal_seq_watermark_o[ring]);
   end
 
   // The mode changes only with both rings empty, since the pointers restart at zero

@@ -8,6 +8,8 @@ module srr_journal_tb;
   localparam int unsigned DeviceWords = 3;
   localparam int unsigned LookupDepth = 2;
   localparam int unsigned TagBits = TagInfoWidth + TagCheckWidth;
+  localparam int unsigned WatermarkReset = 'h60;
+  localparam int unsigned MaxWatermark = 128;
 
   typedef struct {
     logic           write;
@@ -202,6 +204,7 @@ module srr_journal_tb;
   logic skip_ring_checks;
   logic directed_validate;
   logic directed_discard;
+  logic watermark_vp;
   request_t directed_queue[$];
   int directed_core;
   srr_slot_t inject_slot;
@@ -485,8 +488,11 @@ module srr_journal_tb;
     stat_quiet_checks++;
   endtask
 
+  // A threshold above the ring size acts as the ring size
   function automatic int unsigned watermark_threshold();
-    return (cfg.mode == MODE_SPLIT) ? int'(cfg.watermark) / 2 : int'(cfg.watermark);
+    int unsigned threshold;
+    threshold = (cfg.mode == MODE_SPLIT) ? int'(cfg.watermark) / 2 : int'(cfg.watermark);
+    return (threshold > ring_size()) ? ring_size() : threshold;
   endfunction
 
   // Tell whether a load of the word is still owed an answer
@@ -890,6 +896,8 @@ module srr_journal_tb;
           discard[ring] = 1'b1;
         end else if (directed_validate) begin
           validate[ring] = insert_idle[ring] && !decode_busy[ring];
+        end else if (watermark_vp) begin
+          validate[ring] = watermark[ring] && insert_idle[ring] && !decode_busy[ring];
         end else if (allow_discard && generating && $urandom_range(999) < 4) begin
           discard[ring] = 1'b1;
         end else if (insert_idle[ring] && !decode_busy[ring] && $urandom_range(
@@ -2360,6 +2368,219 @@ module srr_journal_tb;
     rewrite_case(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
   endtask
 
+  // Watermark cases that reached a waiting store
+  int unsigned watermark_cases_reached;
+
+  // Fill a ring with open entries to distinct words and hold the VP back until one more store
+  // waits for space. Whatever the threshold, the watermark must be raised by the time the ring is
+  // full, and the VP it asks for must let the drain make room for the waiting store.
+  task automatic watermark_case(logic split, int unsigned watermark_value);
+    logic           ring;
+    int unsigned    size;
+    int unsigned    requested;
+    int unsigned    threshold;
+    int unsigned    raised_at;
+    int unsigned    vp_cycles;
+    int unsigned    free_cycles;
+    int unsigned    accept_cycles;
+    int unsigned    drained_before;
+    int unsigned    stores_before;
+    int unsigned    position;
+    int unsigned    guard;
+    int unsigned    failures_before;
+    logic           raised;
+    logic           vp_taken;
+    logic           accepted;
+    srr_slot_t      slot;
+    srr_word_addr_t base_word;
+    request_t       request;
+    string          name;
+    string          placement;
+    string          mode_name;
+
+    // Start from an empty ring in the mode of the case
+    failures_before = failures;
+    restart();
+    set_traffic(0, 0, 0, 100, 0, 1);
+    run_phase(split ? MODE_SPLIT : MODE_LOCKSTEP, 0);
+    directed_core = split ? 1 : 0;
+    ring = core_ring(directed_core);
+    size = ring_size();
+    cfg.watermark = OccupancyWidth'(watermark_value);
+    threshold = watermark_threshold();
+    mode_name = "lockstep";
+    if (split) begin
+      mode_name = "split";
+    end
+    name = $sformatf("WATERMARK %0d in %s mode", watermark_value, mode_name);
+    requested = split ? watermark_value / 2 : watermark_value;
+    placement = " within the ring";
+    if (requested > threshold) begin
+      placement = $sformatf(" above the ring size, acts as %0d", threshold);
+    end
+    $display("journal: %s, ring of %0d entries, threshold %0d%s", name, size, requested, placement);
+
+    // Fill the ring and note the count at which the watermark rises
+    raised = 1'b0;
+    raised_at = 0;
+    base_word = srr_word_addr_t'(32'h0003_0000 + 32'h1000 * ring);
+    for (int index = 0; index < int'(size); index++) begin
+      send_store(base_word + 30'(index), 4'b1111, 32'h3300_0000 + 32'(index));
+      step();
+      if (!raised && watermark[ring]) begin
+        raised = 1'b1;
+        raised_at = model_count[ring];
+      end
+    end
+    if (model_count[ring] != size || int'(rings[ring].count) != int'(size) ||
+        rings[ring].validated_count != '0) begin
+      fail($sformatf(
+           "%s: ring holds %0d entries, %0d validated, not the %0d open entries",
+           name,
+           rings[ring].count,
+           rings[ring].validated_count,
+           size
+           ));
+    end
+    if (!raised) begin
+      fail($sformatf(
+           "%s: watermark not raised with %0d open entries in a full ring", name, model_count[ring]
+           ));
+    end else if (raised_at != threshold) begin
+      fail($sformatf("%s: watermark raised at %0d entries, not %0d", name, raised_at, threshold));
+    end
+
+    // Present one more store, which must wait for space
+    request.write = 1'b1;
+    request.device = 1'b0;
+    request.word_addr = base_word + 30'(size);
+    request.strb = 4'b1111;
+    request.data = 32'h33ff_0000 + 32'(size);
+    directed_queue.push_back(request);
+    stores_before = stat_stores;
+    repeat (8) step();
+    if (directed_queue.size() != 1 || store_space[directed_core] || stat_stores != stores_before) begin
+      fail($sformatf("%s: the extra store did not wait on the full ring", name));
+    end else begin
+      watermark_cases_reached++;
+    end
+    if (raised && !watermark[ring]) begin
+      fail($sformatf("%s: watermark dropped while the store waits", name));
+    end
+
+    // Let the bench sequencer take the watermark VP with the drain running
+    drained_before = stat_drained;
+    drain_percent = 100;
+    watermark_vp = 1'b1;
+    vp_taken = 1'b0;
+    vp_cycles = 0;
+    while (!vp_taken && vp_cycles < 20) begin
+      step();
+      vp_cycles++;
+      vp_taken = validate[ring];
+    end
+    watermark_vp = 1'b0;
+    if (!vp_taken) begin
+      fail($sformatf("%s: no VP in %0d cycles with the store waiting", name, vp_cycles));
+
+      // Validate by hand so that the remaining checks and cases still run
+      pulse_sequencer(1'b1, 1'b0);
+    end else if (directed_queue.size() != 1) begin
+      fail($sformatf("%s: the store was taken before the VP", name));
+    end
+
+    // Expect a free, then the waiting store
+    accepted = 1'b0;
+    free_cycles = 0;
+    accept_cycles = 0;
+    guard = 0;
+    while (!accepted && guard < 400) begin
+      step();
+      guard++;
+      if (stat_drained == drained_before) begin
+        free_cycles++;
+      end else begin
+        accept_cycles++;
+      end
+      accepted = stat_stores != stores_before;
+    end
+    if (!accepted) begin
+      fail($sformatf("%s: the waiting store was not accepted in %0d cycles", name, guard));
+    end else if (stat_drained == drained_before) begin
+      fail($sformatf("%s: the store was accepted before any entry was freed", name));
+    end
+
+    // The store lands in an open entry at the tail
+    position = (model_tail[ring] + size - 1) % size;
+    slot = position_slot(ring, position);
+    guard = 0;
+    while (!settled[ring] && guard < 50) begin
+      step();
+      guard++;
+    end
+    step();
+    if (!tags[slot].written || tags[slot].validated || tags[slot].word_addr != request.word_addr ||
+        tags[slot].mask != request.strb) begin
+      fail($sformatf(
+           "%s: slot %0d holds %h w%0d v%0d, expected the open store to %h",
+           name,
+           slot,
+           tags[slot].word_addr,
+           tags[slot].written,
+           tags[slot].validated,
+           request.word_addr
+           ));
+    end
+    check_ring(ring);
+
+    // Validate and drain everything, then compare memory
+    set_traffic(0, 0, 100, 100, 100, 1);
+    quiesce();
+    for (int index = 0; index <= int'(size); index++) begin
+      srr_word_addr_t word_addr;
+      srr_word_t      expected;
+      srr_word_t      drained;
+      word_addr = base_word + 30'(index);
+      expected  = (index == int'(size)) ? request.data : 32'h3300_0000 + 32'(index);
+      drained   = memory_word(word_addr);
+      if (drained != expected) begin
+        fail($sformatf("%s: word %h drained as %h, not %h", name, word_addr, drained, expected));
+      end
+    end
+
+    // Report the case, also when the error limit hides its messages
+    if (failures == failures_before) begin
+      $display("journal: %s raised the watermark at %0d entries, VP %0d cycles after the %s", name,
+               raised_at, vp_cycles, "store waited");
+      $display("journal: %s freed an entry %0d cycles after the VP, store accepted %0d %s", name,
+               free_cycles, accept_cycles, "cycles later, landed and drained");
+    end else begin
+      $display("journal: %s failed with %0d errors", name, failures - failures_before);
+    end
+    cfg.watermark = OccupancyWidth'(JournalDepth * 3 / 4);
+    directed_core = 0;
+  endtask
+
+  // Thresholds above the ring size, and one just below it as a control
+  task automatic watermark_cases();
+    int unsigned size;
+    $display("journal: watermark with a full ring of open entries and a store waiting");
+    if (JournalDepth / NumBanks >= MaxWatermark / 2) begin
+      $display("journal: at JournalDepth %0d no legal WATERMARK exceeds the ring size, %s",
+               JournalDepth, "so every case has its threshold within the ring");
+    end
+    for (int split = 0; split < 2; split++) begin
+      size = (split != 0) ? JournalDepth / NumBanks : JournalDepth;
+      watermark_case(1'(split), WatermarkReset);
+      watermark_case(1'(split), MaxWatermark);
+      watermark_case(1'(split), (split != 0) ? 2 * (size - 1) : size - 1);
+    end
+    if (watermark_cases_reached != 6) begin
+      fail($sformatf(
+           "only %0d of 6 watermark cases reached a waiting store", watermark_cases_reached));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -2411,6 +2632,8 @@ module srr_journal_tb;
     skip_ring_checks = 1'b0;
     directed_validate = 1'b0;
     directed_discard = 1'b0;
+    watermark_vp = 1'b0;
+    watermark_cases_reached = 0;
     directed_core = 0;
     tag_report_ring = 1'b0;
     watch_landings = 1'b0;
@@ -2461,6 +2684,7 @@ module srr_journal_tb;
     close_window_tests();
     rewrite_before_repair();
     rewrite_cases();
+    watermark_cases();
 
     $display("journal: %0d stores (%0d coalesced, %0d merged after a read), %0d loads, %0d checked",
              stat_stores, stat_coalesced, stat_merge_reads, stat_loads, stat_loads_checked);
