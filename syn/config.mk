@@ -39,7 +39,6 @@ export PLACE_DENSITY     = 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
-export FILL_CELLS        = sg13g2_fill_1 sg13g2_fill_2
 
 # Power grid with the macro supplies, the hold buffer limit, and the summary read by
 # pnr_report.sh
