@@ -13,6 +13,8 @@ module srr_regmap_tb;
   logic rst_n;
   srr_apb_req_t apb_req;
   srr_apb_rsp_t apb_rsp;
+  srr_seq_events_t events;
+  srr_error_t log_error;
   int unsigned passed;
   int unsigned failed;
 
@@ -32,8 +34,8 @@ module srr_regmap_tb;
       .seq_apb_ctx_state_i    ('{CTX_HALTED, CTX_HALTED}),
       .seq_apb_drained_i      (1'b0),
       .seq_apb_escalated_i    (1'b0),
-      .seq_apb_events_i       ('0),
-      .seq_apb_error_i        ('0),
+      .seq_apb_events_i       (events),
+      .seq_apb_error_i        (log_error),
       .seq_apb_error_context_i(1'b0),
       .journal_apb_occupancy_i('0),
       .port_apb_full_stall_i  ('0),
@@ -76,6 +78,31 @@ module srr_regmap_tb;
     apb_req = '0;
   endtask
 
+  // ERR_COUNT counts the error events of the sequencer, not the reports it hands the log. A held
+  // report reaches the log at the end of its abort, after its error was counted at its flag.
+  task automatic test_log_not_counted();
+    logic [31:0] value;
+    logic slverr;
+    $display("regmap: log reports without an error event");
+    @(negedge clk);
+    log_error = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h100,
+        syndrome: 8'h0
+    };
+    repeat (3) @(negedge clk);
+    log_error = '0;
+    apb_read(12'h080, value, slverr);
+    check(!slverr && value[31] && value[3:0] == 4'(ERR_PARITY), $sformatf(
+          "ERR_INFO %08x, expected the logged parity error", value));
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'h0, $sformatf(
+          "ERR_COUNT %08x after three log reports and no error event, expected 0", value));
+  endtask
+
   task automatic read_list(input string path);
     int fd;
     string line;
@@ -116,6 +143,8 @@ module srr_regmap_tb;
     listed = '0;
     has_reset = '0;
     apb_req = '0;
+    events = '0;
+    log_error = '0;
     rst_n = 1'b0;
     if (!$value$plusargs("list=%s", path)) path = "srr_regs_list.txt";
     read_list(path);
@@ -145,6 +174,7 @@ module srr_regmap_tb;
       end
     end
     $display("regmap: %0d offsets read", NumOffsets);
+    test_log_not_counted();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -37,6 +37,7 @@ module srr_sequencer_tb;
   localparam logic [11:0] RegRbParity = 12'h24C;
   localparam logic [11:0] RegRbReplay = 12'h274;
   localparam logic [11:0] RegCorrected = 12'h280;
+  localparam logic [11:0] RegCntSlverr = 12'h288;
   localparam logic [11:0] RegPeakOccupancy = 12'h294;
 
   localparam logic [31:0] CommandStart = 32'h1;
@@ -1169,6 +1170,212 @@ module srr_sequencer_tb;
     check(address == 32'h100, $sformatf("%s: ERR_ADDR %08x, expected 00000100", what, address));
   endtask
 
+  // Build the report of a core parity input
+  function automatic srr_error_t parity_report(input logic [31:0] address);
+    parity_report = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: address,
+        syndrome: 8'h0
+    };
+  endfunction
+
+  // Read ERR_COUNT and CNT_RB_PARITY and compare them with the expected rise
+  task automatic expect_error_counts(input string what, input int unsigned errors,
+                                     input int unsigned rollbacks);
+    logic [31:0] count;
+    logic [31:0] parity_rollbacks;
+    read_register(RegErrCount, count);
+    read_register(RegRbParity, parity_rollbacks);
+    $display("  ERR_COUNT %0d, CNT_RB_PARITY %0d", count, parity_rollbacks);
+    check(count == 32'(errors), $sformatf("%s: ERR_COUNT %0d, expected %0d", what, count, errors));
+    check(parity_rollbacks == 32'(rollbacks), $sformatf(
+          "%s: CNT_RB_PARITY %0d, expected %0d", what, parity_rollbacks, rollbacks));
+  endtask
+
+  // Split mode. A parity error of core 1 flagged while context 0 aborts rolls context 1 back, and
+  // both errors are counted although the log drops the second one behind the held report.
+  task automatic test_count_other_context(input int unsigned offset);
+    string what;
+    what = $sformatf("error count, split, parity of core 1 %0d cycles after core 0's, in its abort",
+                     offset);
+    $display("test: %s", what);
+    reset_block();
+    start_cores(1'b1);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(4);
+
+    // Flag core 0's error, then core 1's inside the abort of context 0
+    @(negedge clk);
+    commit_error[0] = parity_report(32'h100);
+    @(negedge clk);
+    commit_error[0] = '0;
+    repeat (offset - 1) @(negedge clk);
+    check(ctx_state[0] == CTX_ABORTING && ctx_state[1] == CTX_RUNNING, $sformatf(
+          "%s: context 0 aborts and context 1 runs (%s, %s)",
+          what,
+          ctx_state[0].name(),
+          ctx_state[1].name()
+          ));
+    commit_error[1] = parity_report(32'h101);
+    @(negedge clk);
+    commit_error[1] = '0;
+    commit_enable   = '0;
+
+    // Check both rollbacks, the log and the count
+    wait_state(0, CTX_RUNNING, 60, what);
+    wait_state(1, CTX_RUNNING, 60, what);
+    expect_error_counts(what, 2, 2);
+    expect_read(RegErrAddr, 32'h100, {what, ": the log keeps core 0's report"});
+  endtask
+
+  // Split mode. A failing drain write of one context flagged while the other context aborts is
+  // counted together with the rollback's error.
+  task automatic test_count_drain_response(input int abort_context);
+    int other;
+    logic [31:0] data;
+    string what;
+    other = 1 - abort_context;
+    what = $sformatf("error count, split, SLVERR of context %0d while context %0d aborts", other,
+                     abort_context);
+    $display("test: %s", what);
+    reset_block();
+    start_cores(1'b1);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(4);
+
+    // Flag the rollback, then the drain response in the first cycle of its abort
+    @(negedge clk);
+    commit_error[abort_context] = parity_report(32'h100);
+    @(negedge clk);
+    commit_error[abort_context] = '0;
+    check(ctx_state[abort_context] == CTX_ABORTING, $sformatf(
+          "%s: context %0d aborts (%s)", what, abort_context, ctx_state[abort_context].name()));
+    drain_error[other] = '{
+        valid: 1'b1,
+        cause: ERR_DRAIN_RESPONSE,
+        validated: 1'b1,
+        uncorrectable: 1'b0,
+        addr: 32'h300,
+        syndrome: 8'h0
+    };
+    @(negedge clk);
+    drain_error[other] = '0;
+    commit_enable = '0;
+
+    // Check that only the aborting context rolled back and that both errors count
+    wait_state(abort_context, CTX_RUNNING, 60, what);
+    check(ctx_state[other] == CTX_RUNNING, $sformatf(
+          "%s: context %0d keeps running (%s)", what, other, ctx_state[other].name()));
+    expect_error_counts(what, 2, 1);
+    read_register(RegCntSlverr, data);
+    check(data == 32'h1, $sformatf("%s: CNT_SLVERR %0d, expected 1", what, data));
+  endtask
+
+  // A second parity error of the same core inside the abort of the first is not a new rollback,
+  // but it is a reported error and counts
+  task automatic test_count_same_core(input bit split, input int unsigned offset);
+    int discards;
+    string what;
+    what = $sformatf(
+        "error count, %s, second parity error of core 0 %0d cycles after the first",
+        split ? "split" : "lockstep",
+        offset
+    );
+    $display("test: %s", what);
+    reset_block();
+    start_cores(split);
+    @(negedge clk);
+    commit_enable = split ? 2'b01 : 2'b11;
+    wait_cycles(4);
+    discards = discard_total[0];
+
+    // Flag both errors, the second inside the abort
+    @(negedge clk);
+    commit_error[0] = parity_report(32'h100);
+    @(negedge clk);
+    commit_error[0] = '0;
+    repeat (offset - 1) @(negedge clk);
+    check(ctx_state[0] == CTX_ABORTING, $sformatf(
+          "%s: context 0 aborts (%s)", what, ctx_state[0].name()));
+    commit_error[0] = parity_report(32'h200);
+    @(negedge clk);
+    commit_error[0] = '0;
+    commit_enable   = '0;
+
+    // One rollback, two errors
+    wait_state(0, CTX_RUNNING, 60, what);
+    check(discard_total[0] == discards + 1, $sformatf(
+          "%s: %0d discards, expected 1", what, discard_total[0] - discards));
+    expect_error_counts(what, 2, 1);
+  endtask
+
+  // Split mode, RETRY_LIMIT 5. A parity input held high for 200 cycles is reported in each of
+  // them, through the abort, the restarted restores and the escalation.
+  task automatic test_count_held(input int unsigned cycles);
+    logic [31:0] count;
+    string what;
+    what = $sformatf("error count, split, parity of core 0 held high for %0d cycles", cycles);
+    $display("test: %s", what);
+    reset_block();
+    expect_write(RegRetryLimit, 32'd5, 1'b0, "retry limit 5");
+    start_cores(1'b1);
+    @(negedge clk);
+    commit_enable = 2'b01;
+    wait_cycles(4);
+
+    // Hold the report for the given number of cycles
+    @(negedge clk);
+    commit_error[0] = parity_report(32'h0);
+    repeat (cycles) @(negedge clk);
+    commit_error[0] = '0;
+    commit_enable   = '0;
+    wait_cycles(3);
+    check(escalated, {what, ": escalates"});
+    read_register(RegErrCount, count);
+    $display("  ERR_COUNT %0d", count);
+    check(count == 32'(cycles), $sformatf("%s: ERR_COUNT %0d, expected %0d", what, count, cycles));
+  endtask
+
+  // ERR_COUNT shows a rollback's error while its report is still held for the log, that is
+  // before the abort ends
+  task automatic test_count_before_log();
+    logic [31:0] count;
+    logic [31:0] info;
+    string what;
+    what = "error count, lockstep, rollback error counted before its abort ends";
+    $display("test: %s", what);
+    reset_block();
+    start_cores(1'b0);
+    @(negedge clk);
+    commit_enable = 2'b11;
+    wait_cycles(4);
+
+    // Flag the error and read the count and the log inside the abort
+    @(negedge clk);
+    commit_error[0] = parity_report(32'h100);
+    @(negedge clk);
+    commit_error[0] = '0;
+    commit_enable   = '0;
+    read_register(RegErrCount, count);
+    check(ctx_state[0] == CTX_ABORTING, $sformatf(
+          "%s: context 0 still aborts after the read (%s)", what, ctx_state[0].name()));
+    check(count == 32'h1, $sformatf("%s: ERR_COUNT %0d in the abort, expected 1", what, count));
+    read_register(RegErrInfo, info);
+    check(!info[31], $sformatf("%s: ERR_INFO %08x, the report is still held", what, info));
+
+    // The release of the held report is not counted again
+    wait_state(0, CTX_RUNNING, 60, what);
+    read_register(RegErrInfo, info);
+    check(info[31] && info[3:0] == 4'(ERR_PARITY), $sformatf(
+          "%s: ERR_INFO %08x after the abort", what, info));
+    expect_error_counts(what, 1, 1);
+  endtask
+
   // A double error in a checkpoint slot, found by the scrubber or in the restore stream, stops the
   // drain in the cycle of its report
   task automatic test_checkpoint_double(input bit split, input bit restoring);
@@ -1474,6 +1681,18 @@ module srr_sequencer_tb;
       test_log_order(1'b0, 3);
       test_log_order(1'b1, 1);
       test_log_order_escalation();
+    end
+    if (test_name == "all" || test_name == "error_count") begin
+      test_count_other_context(1);
+      test_count_other_context(2);
+      test_count_drain_response(0);
+      test_count_drain_response(1);
+      test_count_same_core(1'b0, 1);
+      test_count_same_core(1'b0, 2);
+      test_count_same_core(1'b1, 1);
+      test_count_same_core(1'b1, 2);
+      test_count_held(200);
+      test_count_before_log();
     end
     if (test_name == "all" || test_name == "checkpoint_double") begin
       test_checkpoint_double(1'b0, 1'b0);
