@@ -8,7 +8,6 @@ module srr_apb_counters
     input  logic            [              11:0] address_i,
     input  logic                                 write_i,
     input  srr_seq_events_t                      seq_apb_events_i,
-    input  logic                                 seq_apb_error_valid_i,
     input  logic            [OccupancyWidth-1:0] journal_apb_occupancy_i,
     input  logic            [      NumCores-1:0] port_apb_full_stall_i,
     output logic                                 hit_o,
@@ -87,7 +86,7 @@ module srr_apb_counters
   // Counter events
   always_comb begin
     counter_increment = '0;
-    counter_increment[CounterErrors] = CounterIncrementWidth'(seq_apb_error_valid_i);
+    counter_increment[CounterErrors] = CounterIncrementWidth'(seq_apb_events_i.error);
     for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
       counter_increment[CounterCommit+ctx] = CounterIncrementWidth'(seq_apb_events_i.commit[ctx]);
       for (int unsigned cause = 0; cause < NumVpCauses; cause++) begin

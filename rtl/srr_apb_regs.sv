@@ -535,7 +535,6 @@ module srr_apb_regs
       .address_i              (address),
       .write_i                (write_now),
       .seq_apb_events_i       (seq_apb_events_i),
-      .seq_apb_error_valid_i  (seq_apb_error_i.valid),
       .journal_apb_occupancy_i(journal_apb_occupancy_i),
       .port_apb_full_stall_i  (port_apb_full_stall_i),
       .hit_o                  (counter_hit),

@@ -345,6 +345,7 @@ package srr_pkg;
     srr_vp_cause_e [NumContexts-1:0] vp_cause;
     logic [NumContexts-1:0] rollback;
     srr_error_cause_e [NumContexts-1:0] rollback_cause;
+    logic error;
     logic corrected;
     logic uncorrectable;
     logic drain_error;

@@ -462,6 +462,9 @@ module srr_sequencer
       events_d.rollback[ctx] = rollback_start[ctx] && seq_apb_ctx_state_o[ctx] != CTX_RESTORING;
       events_d.rollback_cause[ctx] = error_rollback_cause[ctx];
     end
+
+    // Count the reports of every cycle, because the log drops those behind a held report
+    events_d.error = |error_any;
     events_d.corrected = |error_corrected;
     events_d.uncorrectable = |error_uncorrectable;
     events_d.drain_error = |error_drain_response;

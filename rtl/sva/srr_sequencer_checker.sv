@@ -32,6 +32,14 @@ module srr_sequencer_checker
     input logic       [   NumCores-1:0] port_squash_i,
     input logic       [NumContexts-1:0] forward_squash_i,
     input srr_error_t [NumContexts-1:0] error_selected_i,
+    input srr_error_t [NumContexts-1:0] commit_error_i,
+    input srr_error_t                   lockstep_error_i,
+    input srr_error_t [NumContexts-1:0] journal_error_i,
+    input srr_error_t [NumContexts-1:0] forward_error_i,
+    input srr_error_t [NumContexts-1:0] drain_error_i,
+    input srr_error_t [NumContexts-1:0] checkpoint_error_i,
+    input srr_error_t [   NumCores-1:0] replay_error_i,
+    input logic                         error_event_i,
     input srr_error_t                   log_error_i,
     input logic                         log_context_i
 );
@@ -48,6 +56,7 @@ module srr_sequencer_checker
   logic                                       owed_context_q;
   srr_error_t                                 owed_report;
   logic                                       owed_context;
+  logic                                       report_any;
 
   assign lockstep = mode_i == MODE_LOCKSTEP;
 
@@ -88,6 +97,33 @@ module srr_sequencer_checker
       end
     end
   end
+
+  // Any error report of a context of the mode in this cycle. The lockstep compare reports only in
+  // lockstep, and core 1's commit interface only in split mode.
+  always_comb begin
+    report_any = lockstep ? lockstep_error_i.valid : commit_error_i[1].valid;
+    report_any |= commit_error_i[0].valid;
+    for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
+      report_any |= journal_error_i[ctx].valid || forward_error_i[ctx].valid
+                    || drain_error_i[ctx].valid || checkpoint_error_i[ctx].valid;
+    end
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      report_any |= replay_error_i[core].valid;
+    end
+  end
+
+  // Report fields other than valid are checked elsewhere
+  logic unused_report_fields;
+  assign unused_report_fields = ^{commit_error_i, lockstep_error_i, journal_error_i,
+                                  forward_error_i, drain_error_i, checkpoint_error_i,
+                                  replay_error_i};
+
+  // ERR_COUNT gets an event for every cycle with a report, whatever the log does with it
+  error_event_every_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_any |=> error_event_i);
+
+  error_event_only_after_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !report_any |=> !error_event_i);
 
   // Find a rollback whose report is owed to the log. A report of rollback class in a lower
   // context wins the same cycle and is logged at once, so such a rollback owes nothing.

@@ -78,6 +78,56 @@ module srr_regmap_tb;
     apb_req = '0;
   endtask
 
+  // One APB write of a full word. The event argument is driven in the setup phase, in the access
+  // phase and in the cycle after it.
+  task automatic apb_write_with_events(
+      input logic [11:0] addr, input logic [31:0] data, input srr_seq_events_t setup_events,
+      input srr_seq_events_t access_events, input srr_seq_events_t after_events);
+    @(negedge clk);
+    apb_req = '0;
+    apb_req.psel = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr = addr;
+    apb_req.pwdata = data;
+    apb_req.pstrb = 4'hF;
+    events = setup_events;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    events = access_events;
+    check(apb_rsp.pready, $sformatf("write to %03x completes without a wait state", addr));
+    @(negedge clk);
+    apb_req = '0;
+    events  = after_events;
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  // ERR_COUNT adds one in every cycle with an error event. A clear write drops the event of its
+  // access phase and counts the one of the next cycle.
+  task automatic test_error_events();
+    srr_seq_events_t error_event;
+    logic [31:0] value;
+    logic slverr;
+    $display("regmap: error events against ERR_COUNT");
+    error_event = '0;
+    error_event.error = 1'b1;
+    @(negedge clk);
+    events = error_event;
+    repeat (5) @(negedge clk);
+    events = '0;
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'd5, $sformatf(
+          "ERR_COUNT %0d after five cycles with an error event, expected 5", value));
+    apb_write_with_events(12'h088, 32'h0, error_event, error_event, error_event);
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'd1, $sformatf(
+          "ERR_COUNT %0d after a clear between error events, expected 1", value));
+    apb_write_with_events(12'h088, 32'h0, '0, error_event, '0);
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'd0, $sformatf(
+          "ERR_COUNT %0d after a clear that meets an error event, expected 0", value));
+  endtask
+
   // ERR_COUNT counts the error events of the sequencer, not the reports it hands the log. A held
   // report reaches the log at the end of its abort, after its error was counted at its flag.
   task automatic test_log_not_counted();
@@ -175,6 +225,7 @@ module srr_regmap_tb;
     end
     $display("regmap: %0d offsets read", NumOffsets);
     test_log_not_counted();
+    test_error_events();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
