@@ -13,6 +13,8 @@ module srr_regmap_tb;
   logic rst_n;
   srr_apb_req_t apb_req;
   srr_apb_rsp_t apb_rsp;
+  srr_seq_events_t events;
+  srr_error_t log_error;
   int unsigned passed;
   int unsigned failed;
 
@@ -32,8 +34,8 @@ module srr_regmap_tb;
       .seq_apb_ctx_state_i    ('{CTX_HALTED, CTX_HALTED}),
       .seq_apb_drained_i      (1'b0),
       .seq_apb_escalated_i    (1'b0),
-      .seq_apb_events_i       ('0),
-      .seq_apb_error_i        ('0),
+      .seq_apb_events_i       (events),
+      .seq_apb_error_i        (log_error),
       .seq_apb_error_context_i(1'b0),
       .journal_apb_occupancy_i('0),
       .port_apb_full_stall_i  ('0),
@@ -76,6 +78,81 @@ module srr_regmap_tb;
     apb_req = '0;
   endtask
 
+  // One APB write of a full word. The event argument is driven in the setup phase, in the access
+  // phase and in the cycle after it.
+  task automatic apb_write_with_events(
+      input logic [11:0] addr, input logic [31:0] data, input srr_seq_events_t setup_events,
+      input srr_seq_events_t access_events, input srr_seq_events_t after_events);
+    @(negedge clk);
+    apb_req = '0;
+    apb_req.psel = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr = addr;
+    apb_req.pwdata = data;
+    apb_req.pstrb = 4'hF;
+    events = setup_events;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    events = access_events;
+    check(apb_rsp.pready, $sformatf("write to %03x completes without a wait state", addr));
+    @(negedge clk);
+    apb_req = '0;
+    events  = after_events;
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  // ERR_COUNT adds one in every cycle with an error event. A clear write drops the event of its
+  // access phase and counts the one of the next cycle.
+  task automatic test_error_events();
+    srr_seq_events_t error_event;
+    logic [31:0] value;
+    logic slverr;
+    $display("regmap: error events against ERR_COUNT");
+    error_event = '0;
+    error_event.error = 1'b1;
+    @(negedge clk);
+    events = error_event;
+    repeat (5) @(negedge clk);
+    events = '0;
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'd5, $sformatf(
+          "ERR_COUNT %0d after five cycles with an error event, expected 5", value));
+    apb_write_with_events(12'h088, 32'h0, error_event, error_event, error_event);
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'd1, $sformatf(
+          "ERR_COUNT %0d after a clear between error events, expected 1", value));
+    apb_write_with_events(12'h088, 32'h0, '0, error_event, '0);
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'd0, $sformatf(
+          "ERR_COUNT %0d after a clear that meets an error event, expected 0", value));
+  endtask
+
+  // ERR_COUNT counts the error events of the sequencer, not the reports it hands the log. A held
+  // report reaches the log at the end of its abort, after its error was counted at its flag.
+  task automatic test_log_not_counted();
+    logic [31:0] value;
+    logic slverr;
+    $display("regmap: log reports without an error event");
+    @(negedge clk);
+    log_error = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h100,
+        syndrome: 8'h0
+    };
+    repeat (3) @(negedge clk);
+    log_error = '0;
+    apb_read(12'h080, value, slverr);
+    check(!slverr && value[31] && value[3:0] == 4'(ERR_PARITY), $sformatf(
+          "ERR_INFO %08x, expected the logged parity error", value));
+    apb_read(12'h088, value, slverr);
+    check(!slverr && value == 32'h0, $sformatf(
+          "ERR_COUNT %08x after three log reports and no error event, expected 0", value));
+  endtask
+
   task automatic read_list(input string path);
     int fd;
     string line;
@@ -116,6 +193,8 @@ module srr_regmap_tb;
     listed = '0;
     has_reset = '0;
     apb_req = '0;
+    events = '0;
+    log_error = '0;
     rst_n = 1'b0;
     if (!$value$plusargs("list=%s", path)) path = "srr_regs_list.txt";
     read_list(path);
@@ -145,6 +224,8 @@ module srr_regmap_tb;
       end
     end
     $display("regmap: %0d offsets read", NumOffsets);
+    test_log_not_counted();
+    test_error_events();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
