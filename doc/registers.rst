@@ -293,7 +293,9 @@ Replay mismatch          Byte address of the word of the re-executed load
 ======================== ===================================================================
 
 **ERR_COUNT (0x088)** counts cycles in which at least one error was reported. It does not
-depend on the log being valid.
+depend on the log being valid. A report counts in the cycle of its flag, also one that the log
+drops because a report is held, and a held report is not counted again when it is logged. A trap
+or SYSTEM record that turns a held rollback into an escalation adds no count.
 
 Error cause codes:
 
