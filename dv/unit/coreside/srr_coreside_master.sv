@@ -11,6 +11,8 @@ module srr_coreside_master
     input  logic                restart_i,
     input  logic         [31:0] seed_i,
     input  logic                squash_i,
+    input  logic                hold_ready_i,
+    input  logic         [ 2:0] store_size_i,
     output srr_axi_req_t        axi_req_o,
     input  srr_axi_rsp_t        axi_rsp_i,
     output srr_commit_t         commit_o,
@@ -48,6 +50,11 @@ module srr_coreside_master
 
   function automatic logic [1:0] memory_resp(srr_word_addr_t word_addr);
     return (word_addr[5:0] == 6'h2A) ? AxiRespSlverr : AxiRespOkay;
+  endfunction
+
+  // Transfers that a core port answers SLVERR with no side effect
+  function automatic logic unsupported(srr_axi_ax_t ax);
+    return ax.len != '0 || ax.size > 3'd2;
   endfunction
 
   function automatic logic [31:0] xorshift(logic [31:0] value);
@@ -143,7 +150,7 @@ module srr_coreside_master
 
   assign axi_req_o = req_q;
   assign write_handshake = req_q.aw_valid && axi_rsp_i.aw_ready;
-  assign store_handshake = write_handshake && req_q.aw.len == '0 && !squash_i;
+  assign store_handshake = write_handshake && !unsupported(req_q.aw) && !squash_i;
   assign read_handshake = req_q.ar_valid && axi_rsp_i.ar_ready;
   assign write_response_handshake = axi_rsp_i.b_valid && req_q.b_ready;
   assign read_data_handshake = axi_rsp_i.r_valid && req_q.r_ready;
@@ -284,7 +291,7 @@ module srr_coreside_master
       if (write_handshake) begin
         write_queue[write_tail_q] <= '{
             id: req_q.aw.id,
-            resp: (req_q.aw.len == '0) ? AxiRespOkay : AxiRespSlverr,
+            resp: unsupported(req_q.aw) ? AxiRespSlverr : AxiRespOkay,
             tolerant: squash_i
         };
         write_tail_q <= write_tail_q + 1'b1;
@@ -329,9 +336,16 @@ module srr_coreside_master
         next_req.aw.size  = (size == 2'd3) ? 3'd2 : 3'(size);
         next_req.aw.burst = AxiBurstIncr;
         next_req.aw.len   = (r1[22:19] == 4'hF) ? 8'(r1[24:23]) + 8'd1 : 8'd0;
-        next_req.w.data   = r2;
-        next_req.w.strb   = r1[25] && r1[26] ? r2[3:0] : size_strobes(addr[1:0], size);
-        next_req.w.last   = (next_req.aw.len == '0);
+
+        // Give every new store the size asked for, as a single transfer
+        if (store_size_i != '0) begin
+          next_req.aw.size = store_size_i;
+          next_req.aw.len  = 8'd0;
+        end
+
+        next_req.w.data = r2;
+        next_req.w.strb = r1[25] && r1[26] ? r2[3:0] : size_strobes(addr[1:0], size);
+        next_req.w.last = (next_req.aw.len == '0);
       end
 
       // Read address
@@ -358,9 +372,9 @@ module srr_coreside_master
         next_req.ar.len   = (r3[22:19] == 4'hF) ? 8'(r3[24:23]) + 8'd1 : 8'd0;
       end
 
-      // Response readys, random only while running
-      next_req.b_ready = !run_i || r0[6:4] != 3'd0;
-      next_req.r_ready = !run_i || r0[9:7] != 3'd0;
+      // Response readys, random only while running, low while asked to hold
+      next_req.b_ready = !hold_ready_i && (!run_i || r0[6:4] != 3'd0);
+      next_req.r_ready = !hold_ready_i && (!run_i || r0[9:7] != 3'd0);
       req_q <= next_req;
 
       // Commit records; stores commit in order after their handshake

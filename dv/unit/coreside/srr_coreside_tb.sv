@@ -87,6 +87,12 @@ module srr_coreside_tb;
   // Mode-dependent stagger of core 1's run and restart
   logic              [StaggerCycles-1:0]       run_delay_q;
   logic              [StaggerCycles-1:0]       restart_delay_q;
+  logic              [StaggerCycles-1:0]       hold_ready_delay_q;
+  logic              [StaggerCycles-1:0][ 2:0] store_size_delay_q;
+  logic                                        leader_hold_ready;
+  logic              [              2:0]       leader_store_size;
+  logic              [     NumCores-1:0]       master_hold_ready;
+  logic              [     NumCores-1:0][ 2:0] master_store_size;
   logic                                        leader_run;
   logic                                        leader_restart;
   logic                                        follower_run;
@@ -114,6 +120,11 @@ module srr_coreside_tb;
     endcase
   endfunction
 
+  // A single transfer of up to 32 bits is the only one a core port serves
+  function automatic logic supported(srr_axi_ax_t ax);
+    return ax.len == '0 && ax.size <= 3'd2;
+  endfunction
+
   function automatic srr_word_t memory_word(srr_word_addr_t word_addr);
     return 32'(word_addr) * 32'h9E37_79B1 ^ 32'h5A5A_0F0F;
   endfunction
@@ -125,20 +136,28 @@ module srr_coreside_tb;
   // Core models
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_delay_q     <= '0;
-      restart_delay_q <= '0;
+      run_delay_q        <= '0;
+      restart_delay_q    <= '0;
+      hold_ready_delay_q <= '0;
+      store_size_delay_q <= '0;
     end else begin
-      run_delay_q     <= {run_delay_q[StaggerCycles-2:0], leader_run};
-      restart_delay_q <= {restart_delay_q[StaggerCycles-2:0], leader_restart};
+      run_delay_q        <= {run_delay_q[StaggerCycles-2:0], leader_run};
+      restart_delay_q    <= {restart_delay_q[StaggerCycles-2:0], leader_restart};
+      hold_ready_delay_q <= {hold_ready_delay_q[StaggerCycles-2:0], leader_hold_ready};
+      store_size_delay_q <= {store_size_delay_q[StaggerCycles-2:0], leader_store_size};
     end
   end
 
-  assign master_run[0]     = leader_run;
-  assign master_restart[0] = leader_restart;
-  assign master_seed[0]    = leader_seed;
-  assign master_run[1]     = lockstep ? run_delay_q[StaggerCycles-1] : follower_run;
-  assign master_restart[1] = lockstep ? restart_delay_q[StaggerCycles-1] : follower_restart;
-  assign master_seed[1]    = lockstep ? leader_seed : follower_seed;
+  assign master_run[0]        = leader_run;
+  assign master_restart[0]    = leader_restart;
+  assign master_seed[0]       = leader_seed;
+  assign master_run[1]        = lockstep ? run_delay_q[StaggerCycles-1] : follower_run;
+  assign master_restart[1]    = lockstep ? restart_delay_q[StaggerCycles-1] : follower_restart;
+  assign master_seed[1]       = lockstep ? leader_seed : follower_seed;
+  assign master_hold_ready[0] = leader_hold_ready;
+  assign master_store_size[0] = leader_store_size;
+  assign master_hold_ready[1] = lockstep ? hold_ready_delay_q[StaggerCycles-1] : leader_hold_ready;
+  assign master_store_size[1] = lockstep ? store_size_delay_q[StaggerCycles-1] : leader_store_size;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_master
     srr_coreside_master #(
@@ -150,6 +169,8 @@ module srr_coreside_tb;
         .restart_i         (master_restart[core]),
         .seed_i            (master_seed[core]),
         .squash_i          (seq_port_squash[core]),
+        .hold_ready_i      (master_hold_ready[core]),
+        .store_size_i      (master_store_size[core]),
         .axi_req_o         (master_req[core]),
         .axi_rsp_i         (master_rsp[core]),
         .commit_o          (master_commit[core]),
@@ -362,7 +383,9 @@ module srr_coreside_tb;
 
     assign normal = port_enable[core] && !seq_port_squash[core];
     assign write_handshake = port_axi_req[core].aw_valid && port_axi_rsp[core].aw_ready &&
-        port_axi_req[core].aw.len == '0;
+        supported(
+        port_axi_req[core].aw
+    );
     assign read_handshake = port_axi_req[core].ar_valid && port_axi_rsp[core].ar_ready &&
         port_axi_req[core].ar.len == '0;
     assign dispatch = port_journal_req_valid[core] && journal_port_req_ready[core];
@@ -522,6 +545,53 @@ module srr_coreside_tb;
   initial own_port_cycles = 0;
   always @(posedge clk) begin
     if (u_lockstep_axi.own_port) own_port_cycles <= own_port_cycles + 1;
+  end
+
+  // A B or R shown to a core stays as it is until the core takes it, whatever the source
+  int unsigned oversized_stores[NumCores];
+  for (genvar core = 0; core < NumCores; core++) begin : g_stable
+    logic       read_shown_q;
+    srr_axi_r_t read_beat_q;
+    logic       write_shown_q;
+    srr_axi_b_t write_response_q;
+
+    initial oversized_stores[core] = 0;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_shown_q  <= 1'b0;
+        write_shown_q <= 1'b0;
+      end else begin
+        if (read_shown_q && !(core_axi_rsp[core].r_valid && core_axi_rsp[core].r == read_beat_q))
+            begin
+          $display("tb: ERROR core %0d R id %0h data %08h resp %0d last %0d %s at cycle %0d", core,
+                   read_beat_q.id, read_beat_q.data, read_beat_q.resp, read_beat_q.last,
+                   "changed before RREADY", cycle);
+          $display("tb: core %0d R now valid %0b id %0h data %08h resp %0d last %0d", core,
+                   core_axi_rsp[core].r_valid, core_axi_rsp[core].r.id, core_axi_rsp[core].r.data,
+                   core_axi_rsp[core].r.resp, core_axi_rsp[core].r.last);
+          errors++;
+        end
+        if (write_shown_q &&
+            !(core_axi_rsp[core].b_valid && core_axi_rsp[core].b == write_response_q)) begin
+          $display("tb: ERROR core %0d B id %0h resp %0d changed before BREADY at cycle %0d", core,
+                   write_response_q.id, write_response_q.resp, cycle);
+          $display("tb: core %0d B now valid %0b id %0h resp %0d", core,
+                   core_axi_rsp[core].b_valid, core_axi_rsp[core].b.id, core_axi_rsp[core].b.resp);
+          errors++;
+        end
+        read_shown_q     <= core_axi_rsp[core].r_valid && !core_axi_req[core].r_ready;
+        read_beat_q      <= core_axi_rsp[core].r;
+        write_shown_q    <= core_axi_rsp[core].b_valid && !core_axi_req[core].b_ready;
+        write_response_q <= core_axi_rsp[core].b;
+
+        // Count single stores wider than a word
+        if (core_axi_req[core].aw_valid && core_axi_rsp[core].aw_ready &&
+            core_axi_req[core].aw.len == '0 && core_axi_req[core].aw.size > 3'd2) begin
+          oversized_stores[core] <= oversized_stores[core] + 1;
+        end
+      end
+    end
   end
 
   // Cycle of the latest parity input; its error is due when the record of that cycle is aligned
@@ -776,6 +846,92 @@ module srr_coreside_tb;
     end
   endtask
 
+  // Roll lockstep back while core 1 is shown an R beat with data, or a B of SLVERR, that it holds
+  // back. Both cores hold their readys low until the wanted response is shown, letting the
+  // responses before it go one cycle at a time.
+  int unsigned shown_rollbacks;
+  initial shown_rollbacks = 0;
+
+  task automatic shown_rollback(logic write_channel, logic [31:0] seed);
+    int unsigned waited;
+    logic        shown;
+    logic        wanted;
+    leader_hold_ready <= 1'b1;
+    shown  = 1'b0;
+    wanted = 1'b0;
+    waited = 0;
+    while (!wanted && waited < 20000) begin
+      step(1);
+      waited++;
+      if (write_channel) begin
+        shown  = core_axi_rsp[1].b_valid && !core_axi_req[1].b_ready;
+        wanted = shown && core_axi_rsp[1].b.resp == AxiRespSlverr;
+      end else begin
+        shown  = core_axi_rsp[1].r_valid && !core_axi_req[1].r_ready;
+        wanted = shown && core_axi_rsp[1].r.data != '0;
+      end
+      if (shown && !wanted) begin
+        leader_hold_ready <= 1'b0;
+        step(1);
+        leader_hold_ready <= 1'b1;
+      end
+    end
+    if (!wanted) begin
+      $display("tb: ERROR core 1 was shown no response to hold across a rollback");
+      errors++;
+      leader_hold_ready <= 1'b0;
+      return;
+    end
+    if (write_channel) begin
+      $display("tb: core 1 holds back a B of SLVERR at cycle %0d, rolling back", cycle);
+    end else begin
+      $display("tb: core 1 holds back an R beat with data at cycle %0d, rolling back", cycle);
+    end
+    shown_rollbacks++;
+    fork
+      rollback(0, seed);
+      begin
+        step(4);
+        leader_hold_ready <= 1'b0;
+      end
+    join
+  endtask
+
+  // Let every new store be a single transfer of the given size until both cores have had one
+  // accepted, then wait for two more store commits of each core
+  task automatic oversized_store(logic [2:0] size);
+    int unsigned waited;
+    int unsigned errors_before;
+    int unsigned oversized_before[NumCores];
+    int unsigned stores_before[NumCores];
+    errors_before = errors + master_errors[0] + master_errors[1];
+    for (int core = 0; core < NumCores; core++) oversized_before[core] = oversized_stores[core];
+    leader_store_size <= size;
+    waited = 0;
+    do begin
+      step(1);
+      waited++;
+    end while ((oversized_stores[0] == oversized_before[0] ||
+                oversized_stores[1] == oversized_before[1]) && waited < 4000);
+    leader_store_size <= '0;
+    for (int core = 0; core < NumCores; core++) stores_before[core] = master_stores[core];
+    while ((master_stores[0] < stores_before[0] + 2 || master_stores[1] < stores_before[1] + 2) &&
+           waited < 4000) begin
+      step(1);
+      waited++;
+    end
+    step(20);
+    if (waited >= 4000) begin
+      $display("tb: ERROR no store of size %0d was accepted and followed by two commits", size);
+      errors++;
+    end else if (errors + master_errors[0] + master_errors[1] != errors_before) begin
+      $display("tb: ERROR a single store of size %0d was not answered with SLVERR alone", size);
+      errors++;
+    end else begin
+      $display("tb: single store of size %0d answered SLVERR, later stores commit", size);
+    end
+  endtask
+
   task automatic report_progress(string phase);
     $display("tb: %s done at cycle %0d, writes %0d/%0d, reads %0d/%0d, store commits %0d/%0d",
              phase, cycle, master_writes[0], master_writes[1], master_reads[0], master_reads[1],
@@ -811,6 +967,8 @@ module srr_coreside_tb;
     expected_cause      = ERR_NONE;
     detections          = 0;
     leader_run          = 1'b0;
+    leader_hold_ready   = 1'b0;
+    leader_store_size   = '0;
     leader_restart      = 1'b0;
     follower_run        = 1'b0;
     follower_restart    = 1'b0;
@@ -865,6 +1023,11 @@ module srr_coreside_tb;
     rollback(1, seed + 102);
     traffic(1000, 0, seed);
     report_progress("split detection");
+
+    // Single stores wider than a word
+    oversized_store(3'd3);
+    oversized_store(3'd7);
+    report_progress("split oversized stores");
 
     // Short squashes with the cores still running
     for (int round = 0; round < 20; round++) begin
@@ -922,6 +1085,19 @@ module srr_coreside_tb;
       end
     end
     report_progress("lockstep rollbacks inside write bursts");
+
+    // A response shown to core 1 is kept across the squash
+    shown_rollback(1'b0, seed * 43);
+    step(100);
+    shown_rollback(1'b1, seed * 47);
+    step(100);
+    report_progress("lockstep rollbacks with a response shown");
+
+    // Single stores wider than a word are answered SLVERR and leave both pending-store queues
+    for (int size = 3; size <= 7; size++) begin
+      oversized_store(3'(size));
+    end
+    report_progress("lockstep oversized stores");
 
     // Lockstep detection
     expect_detection(ERR_AXI_MISMATCH);
@@ -1025,7 +1201,8 @@ module srr_coreside_tb;
         master_reads[1] < 500 || master_stores[0] < 200 || master_stores[1] < 200 ||
         system_reports[0] < 10 || system_reports[1] < 10 || system_reports_squashed[0] == 0 ||
         system_reports_squashed[1] == 0 || parity_checked != 3 ||
-        mismatch_checked == 0 || store_checked == 0 || g_model[0].device_holds_q == 0) begin
+        mismatch_checked == 0 || store_checked == 0 || g_model[0].device_holds_q == 0 ||
+        shown_rollbacks != 2) begin
       $display("tb: ERROR too little traffic completed");
       total_errors++;
     end
