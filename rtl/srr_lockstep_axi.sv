@@ -39,7 +39,12 @@ module srr_lockstep_axi
   logic                                     follower_squash;
   srr_axi_req_t                             leader_req;
   srr_axi_req_t                             follower_req;
+  srr_axi_rsp_t                             follower_source_rsp;
   srr_axi_rsp_t                             follower_rsp;
+  logic                                     held_b_valid_q;
+  srr_axi_b_t                               held_b_q;
+  logic                                     held_r_valid_q;
+  srr_axi_r_t                               held_r_q;
 
   srr_axi_req_t      [   StaggerCycles-1:0] request_delay_q;
   srr_axi_rsp_t      [   StaggerCycles-1:0] response_delay_q;
@@ -201,15 +206,15 @@ module srr_lockstep_axi
     core_axi_rsp_o[Leader]   = port_axi_rsp_i[Leader];
 
     if (!lockstep || own_port) begin
-      follower_rsp = port_axi_rsp_i[Follower];
+      follower_source_rsp = port_axi_rsp_i[Follower];
     end else if (follower_squash) begin
       // Answer what core 1 is owed with no side effect, taking the rest of a burst's data first
-      follower_rsp = '0;
-      follower_rsp.w_ready = (write_beats_left_q != '0);
-      follower_rsp.b_valid = !write_owed_empty && (write_beats_left_q == '0);
-      follower_rsp.b = '{id: write_owed_head, resp: AxiRespOkay};
-      follower_rsp.r_valid = !read_owed_empty;
-      follower_rsp.r = '{
+      follower_source_rsp = '0;
+      follower_source_rsp.w_ready = (write_beats_left_q != '0);
+      follower_source_rsp.b_valid = !write_owed_empty && (write_beats_left_q == '0);
+      follower_source_rsp.b = '{id: write_owed_head, resp: AxiRespOkay};
+      follower_source_rsp.r_valid = !read_owed_empty;
+      follower_source_rsp.r = '{
           id: read_owed_head.id,
           data: '0,
           resp: AxiRespOkay,
@@ -218,16 +223,48 @@ module srr_lockstep_axi
     end else if (filled_delay_q[StaggerCycles-1]) begin
       // Withhold a B or R that does not answer core 1's oldest owed request. Only a core 1 that
       // has left core 0's path meets one, between the request compare and the squash.
-      follower_rsp = mirrored_rsp;
-      follower_rsp.b_valid = mirrored_rsp.b_valid && !write_owed_empty &&
+      follower_source_rsp = mirrored_rsp;
+      follower_source_rsp.b_valid = mirrored_rsp.b_valid && !write_owed_empty &&
           (mirrored_rsp.b.id == write_owed_head);
-      follower_rsp.r_valid = mirrored_rsp.r_valid && !read_owed_empty &&
+      follower_source_rsp.r_valid = mirrored_rsp.r_valid && !read_owed_empty &&
           (mirrored_rsp.r.id == read_owed_head.id);
     end else begin
       // Show nothing left over from split mode or reset while the stagger line fills
-      follower_rsp = '0;
+      follower_source_rsp = '0;
+    end
+
+    // Show a held B or R in place of the source
+    follower_rsp = follower_source_rsp;
+    if (held_b_valid_q) begin
+      follower_rsp.b_valid = 1'b1;
+      follower_rsp.b       = held_b_q;
+    end
+    if (held_r_valid_q) begin
+      follower_rsp.r_valid = 1'b1;
+      follower_rsp.r       = held_r_q;
     end
     core_axi_rsp_o[Follower] = follower_rsp;
+  end
+
+  // Hold a B or R shown to core 1 until core 1 takes it, because the source above changes at a
+  // squash, at the hand-over to port 1 and at the restart whether or not a beat is waiting
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_b_valid_q <= 1'b0;
+      held_r_valid_q <= 1'b0;
+    end else begin
+      held_b_valid_q <= follower_rsp.b_valid && !follower_req.b_ready;
+      held_r_valid_q <= follower_rsp.r_valid && !follower_req.r_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!held_b_valid_q) begin
+      held_b_q <= follower_source_rsp.b;
+    end
+    if (!held_r_valid_q) begin
+      held_r_q <= follower_source_rsp.r;
+    end
   end
 
   // Compare core 1's request with core 0's delayed request

@@ -24,9 +24,12 @@ module srr_lockstep_axi_checker
     input logic                             own_port
 );
 
-  logic        lockstep;
-  int unsigned writes_owed[NumCores];
-  int unsigned reads_owed [NumCores];
+  logic                            lockstep;
+  int unsigned                     writes_owed         [NumCores];
+  int unsigned                     reads_owed          [NumCores];
+  logic        [StaggerCycles-1:0] leader_b_ready_q;
+  logic        [StaggerCycles-1:0] leader_r_ready_q;
+  logic                            follower_off_path_q;
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
 
@@ -61,6 +64,43 @@ module srr_lockstep_axi_checker
         core_axi_rsp_o[core].r_valid |-> reads_owed[core] != 0);
   end
 
+  // A B or R shown to a core stays unchanged until the core takes it
+  for (genvar core = 0; core < NumCores; core++) begin : g_stable
+    assert_write_response_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_axi_rsp_o[core].b_valid && !core_axi_req_i[core].b_ready |=>
+        core_axi_rsp_o[core].b_valid && $stable(
+        core_axi_rsp_o[core].b
+    ));
+
+    assert_read_data_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        core_axi_rsp_o[core].r_valid && !core_axi_req_i[core].r_ready |=>
+        core_axi_rsp_o[core].r_valid && $stable(
+        core_axi_rsp_o[core].r
+    ));
+  end
+
+  // Note when core 1's BREADY or RREADY leaves core 0's of two cycles earlier. Core 1 then keeps
+  // a beat it holds back after core 0 took it, so the mirror checks pause until the squash.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leader_b_ready_q    <= '0;
+      leader_r_ready_q    <= '0;
+      follower_off_path_q <= 1'b0;
+    end else begin
+      leader_b_ready_q <= {leader_b_ready_q[StaggerCycles-2:0], core_axi_req_i[0].b_ready};
+      leader_r_ready_q <= {leader_r_ready_q[StaggerCycles-2:0], core_axi_req_i[0].r_ready};
+      if (!lockstep || seq_lockstep_squash_i[1]) begin
+        follower_off_path_q <= 1'b0;
+      end else if (filled_delay_q[StaggerCycles-1] &&
+                   (core_axi_req_i[1].b_ready != leader_b_ready_q[StaggerCycles-1] ||
+                    core_axi_req_i[1].r_ready != leader_r_ready_q[StaggerCycles-1])) begin
+        follower_off_path_q <= 1'b1;
+      end
+    end
+  end
+
   // Every AXI ready toward the cores is low in reset
   for (genvar core = 0; core < NumCores; core++) begin : g_reset
     assert_ready_low_in_reset :
@@ -85,7 +125,8 @@ module srr_lockstep_axi_checker
   // Mirror delay exact, a B or R passed only if core 1 is owed it
   assert_mirror_delay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
+      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] &&
+      !follower_off_path_q |->
       without_responses(
       core_axi_rsp_o[1]
   ) == without_responses(
@@ -94,7 +135,8 @@ module srr_lockstep_axi_checker
 
   assert_mirror_responses :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] |->
+      lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] &&
+      !follower_off_path_q |->
       (!core_axi_rsp_o[1].b_valid || $past(
       port_axi_rsp_i[0].b_valid, StaggerCycles
   )) && (!core_axi_rsp_o[1].r_valid || $past(
