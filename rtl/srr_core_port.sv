@@ -123,7 +123,6 @@ module srr_core_port
   logic                                          write_burst_beat;
   logic                                          write_burst_done;
 
-  logic                                          read_is_burst;
   logic                                          read_unsupported;
   logic                                          read_ok;
   logic                                          read_accept;
@@ -196,7 +195,7 @@ module srr_core_port
   // Accept writes
   assign write_presented = core_req.aw_valid && core_req.w_valid && !write_burst_active_q;
   assign write_is_burst = (core_req.aw.len != '0);
-  assign write_unsupported = write_is_burst || (core_req.aw.size > AxiSizeWord);
+  assign write_unsupported = srr_axi_unsupported(core_req.aw.len, core_req.aw.size);
   assign write_ok = serving && !write_response_full &&
       (squash || write_unsupported ||
        (!queue_full && journal_port_store_space_i && !seq_port_hold_writes_i &&
@@ -205,8 +204,7 @@ module srr_core_port
   assign store_accept = write_accept && !write_unsupported && !squash;
 
   // Accept reads, after a write presented in the same cycle
-  assign read_is_burst = (core_req.ar.len != '0);
-  assign read_unsupported = read_is_burst || (core_req.ar.size > AxiSizeWord);
+  assign read_unsupported = srr_axi_unsupported(core_req.ar.len, core_req.ar.size);
   assign load_slot_free = (load_slots_q < LoadCountWidth'(LoadsPerCore));
   assign read_ok = serving && !read_order_full &&
       (squash || read_unsupported || (!queue_full && load_slot_free));

@@ -87,6 +87,7 @@ module srr_lockstep_axi
   logic                                     device_checked_q;
   srr_error_t                               error_q;
 
+  logic                                     follower_store_supported;
   logic                                     follower_store;
   logic                                     follower_store_valid_q;
   srr_store_record_t                        follower_store_q;
@@ -340,10 +341,12 @@ module srr_lockstep_axi
   assign lockstep_port_device_checked_o[Leader] = !lockstep || device_checked_q;
   assign lockstep_port_device_checked_o[Follower] = 1'b1;
 
-  // Push core 1's store handshakes to its pending-store queue in lockstep
-  assign follower_store = lockstep && !squash_any && follower_req.aw_valid &&
-      follower_req.w_valid && follower_rsp.aw_ready && follower_rsp.w_ready &&
-      (follower_req.aw.len == '0);
+  // Push core 1's store handshakes to its pending-store queue in lockstep, leaving out the ones
+  // that port 0 answers SLVERR
+  assign follower_store_supported = !srr_axi_unsupported(follower_req.aw.len, follower_req.aw.size);
+  assign follower_store = lockstep && !squash_any && follower_store_supported &&
+      follower_req.aw_valid && follower_req.w_valid && follower_rsp.aw_ready &&
+      follower_rsp.w_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -450,6 +450,11 @@ package srr_pkg;
     srr_strb_t           strb;
   } srr_insert_stage_t;
 
+  // A core-port burst or transfer wider than a word, answered SLVERR with no side effect
+  function automatic logic srr_axi_unsupported(logic [7:0] len, logic [2:0] size);
+    return (len != '0) || (size > AxiSizeWord);
+  endfunction
+
   // Ring position to journal slot: lockstep uses every slot in order,
   // split gives ring p the slots of bank p
   function automatic srr_slot_t srr_ring_slot(srr_mode_e mode, logic ring, srr_slot_t position);

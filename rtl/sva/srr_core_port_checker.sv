@@ -156,6 +156,16 @@ module srr_core_port_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_journal_req_valid_o && port_journal_req_o.write |-> loads_unanswered_q == '0);
 
+  // A burst or a size above one word takes no journal space and no pending-store entry
+  assert_store_supported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_journal_store_reserve_o |->
+      write_handshake && req.aw.len == '0 && req.aw.size <= AxiSizeWord);
+
+  assert_store_record_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_commit_store_valid_o |-> $past(
+      port_journal_store_reserve_o
+  ));
+
   // No side effect while squashed, nothing at all while disabled
   assert_squash_no_side_effect :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_port_squash_i |->

@@ -12,6 +12,7 @@ module srr_lockstep_axi_checker
     input srr_axi_rsp_t [     NumCores-1:0] port_axi_rsp_i,
     input logic         [     NumCores-1:0] port_enable_o,
     input logic         [     NumCores-1:0] seq_lockstep_squash_i,
+    input logic                             follower_commit_store_valid,
     input logic                             lockstep_error_valid,
     input logic                             selftest_enable,
     input logic         [StaggerCycles-1:0] filled_delay_q,
@@ -25,11 +26,12 @@ module srr_lockstep_axi_checker
 );
 
   logic                            lockstep;
-  int unsigned                     writes_owed         [NumCores];
-  int unsigned                     reads_owed          [NumCores];
+  int unsigned                     writes_owed               [NumCores];
+  int unsigned                     reads_owed                [NumCores];
   logic        [StaggerCycles-1:0] leader_b_ready_q;
   logic        [StaggerCycles-1:0] leader_r_ready_q;
   logic                            follower_off_path_q;
+  logic                            follower_store_expected_q;
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
 
@@ -177,6 +179,22 @@ module srr_lockstep_axi_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       own_port
   ) |-> read_owed_empty && write_owed_empty);
+
+  // Core 1's pending-store queue takes exactly its single word-sized stores outside a squash
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follower_store_expected_q <= 1'b0;
+    end else begin
+      follower_store_expected_q <= lockstep && !(|seq_lockstep_squash_i) &&
+          core_axi_req_i[1].aw_valid && core_axi_rsp_o[1].aw_ready &&
+          core_axi_req_i[1].w_valid && core_axi_rsp_o[1].w_ready &&
+          core_axi_req_i[1].aw.len == '0 && core_axi_req_i[1].aw.size <= AxiSizeWord;
+    end
+  end
+
+  assert_follower_store_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lockstep |-> follower_commit_store_valid == follower_store_expected_q);
 
   // Compare off while either core is squashed
   assert_no_error_while_squashed :
