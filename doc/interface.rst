@@ -205,6 +205,8 @@ The following rules hold for every core port:
   drain frees an entry.
 * If you hold BREADY or RREADY low, the port stops accepting new requests once its response
   buffer is full. No response is lost.
+* A B or R beat that the port presents stays unchanged until the core takes it, across a squash,
+  an abort, a restart and a mode change.
 * A burst on a write is answered after its last W beat with one B of SLVERR. A burst on a read is
   answered with AxLEN + 1 R beats of SLVERR, RLAST on the last. Neither changes the journal,
   memory or any register, and neither takes journal space.
@@ -224,6 +226,8 @@ mirrored B or R is passed to core 1 only if its ID is that of core 1's oldest su
 and is withheld otherwise. This happens only when core 1 has left core 0's path (an upset in
 core 1 that skips a store, for example), in the cycles between the request compare and the
 squash of the recovery, so core 1 never receives a response to a request it did not make.
+Once core 1's BREADY or RREADY differs from core 0's, which is an AXI mismatch, a B or R that core
+1 has been shown stays until core 1 takes it, even where the mirror no longer shows it.
 
 The mirror does not hold while the context recovers or does not run. During a rollback, in the
 cycles given in `Recovery`_, and while the context is halted, drained or escalated, each port
