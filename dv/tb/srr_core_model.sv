@@ -133,6 +133,30 @@ module srr_core_model
   bit parity_hold;
   int unsigned parity_raised;
 
+  // Response readys held low by a test, and a write presented by a test
+  int unsigned r_hold_requests;
+  int unsigned r_hold_done;
+  int unsigned r_hold_length;
+  int unsigned b_hold_requests;
+  int unsigned b_hold_done;
+  int unsigned b_hold_length;
+  int unsigned inject_requests;
+  int unsigned inject_done;
+  srr_axi_ax_t inject_aw_request;
+  srr_axi_w_t inject_w_request;
+
+  // Ready hold and injected write state
+  logic r_hold_q;
+  logic b_hold_q;
+  int unsigned r_hold_cycles_q;
+  int unsigned b_hold_cycles_q;
+  int unsigned r_hold_length_q;
+  int unsigned b_hold_length_q;
+  logic inject_aw_valid_q;
+  logic inject_w_valid_q;
+  srr_axi_ax_t inject_aw_q;
+  srr_axi_w_t inject_w_q;
+
   // Combinational view of the current cycle
   exec_t exec;
   logic issue;
@@ -150,6 +174,7 @@ module srr_core_model
   logic retire_load_fault;
   logic load_takes_r;
   logic retire_corrupt;
+  logic inject_ready;
 
   initial begin
     trace_enable = $test$plusargs("trace");
@@ -503,10 +528,11 @@ module srr_core_model
   always_comb begin
     exec               = execute(pc_q, insn_q);
     issue              = !halted_q && !inflight_q && !aw_pending_q && !w_pending_q && !ar_pending_q;
+    issue              = issue && !inject_aw_valid_q && !inject_w_valid_q;
 
     axi_req_o          = '0;
-    axi_req_o.b_ready  = 1'b1;
-    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.b_ready  = !b_hold_q;
+    axi_req_o.r_ready  = !r_hold_q;
     axi_req_o.aw.burst = AxiBurstIncr;
     axi_req_o.ar.burst = AxiBurstIncr;
     if (issue && exec.store) begin
@@ -539,12 +565,20 @@ module srr_core_model
       axi_req_o.ar.addr  = pending_q.address;
       axi_req_o.ar.size  = {1'b0, pending_q.funct3[1:0]};
     end
+    if (inject_aw_valid_q) begin
+      axi_req_o.aw_valid = 1'b1;
+      axi_req_o.aw       = inject_aw_q;
+    end
+    if (inject_w_valid_q) begin
+      axi_req_o.w_valid = 1'b1;
+      axi_req_o.w       = inject_w_q;
+    end
 
     aw_handshake = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
     w_handshake  = axi_req_o.w_valid && axi_rsp_i.w_ready;
     ar_handshake = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
-    r_handshake  = axi_rsp_i.r_valid;
-    b_handshake  = axi_rsp_i.b_valid;
+    r_handshake  = axi_rsp_i.r_valid && axi_req_o.r_ready;
+    b_handshake  = axi_rsp_i.b_valid && axi_req_o.b_ready;
     aw_left      = axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
     w_left       = axi_req_o.w_valid && !axi_rsp_i.w_ready;
     ar_left      = axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
@@ -609,6 +643,10 @@ module srr_core_model
 
     // Abort and restart take the edge, so nothing retires at it
     retire_taken = retire && !restore_i.abort && !restore_i.restart;
+
+    // A test write goes out after an instruction that retires alone, with no write response owed
+    inject_ready = retire_taken && issue && !exec.load && !exec.store && !restore_i.halt &&
+        !halt_pending_q && writes_owed_q == 32'(b_handshake && writes_owed_q != 0);
   end
 
   // Core state
@@ -637,6 +675,16 @@ module srr_core_model
       parity_q <= 1'b0;
       corrupt_q <= '0;
       pending_corrupt_q <= 1'b0;
+      r_hold_q <= 1'b0;
+      b_hold_q <= 1'b0;
+      r_hold_cycles_q <= '0;
+      b_hold_cycles_q <= '0;
+      r_hold_length_q <= '0;
+      b_hold_length_q <= '0;
+      inject_aw_valid_q <= 1'b0;
+      inject_w_valid_q <= 1'b0;
+      inject_aw_q <= '0;
+      inject_w_q <= '0;
     end else begin
       commit_q <= '0;
       parity_q <= 1'b0;
@@ -654,6 +702,46 @@ module srr_core_model
       end
       if (ar_pending_q && ar_handshake) begin
         ar_pending_q <= 1'b0;
+      end
+
+      // Injected write: both channels from the edge after its instruction until their handshakes
+      if (inject_aw_valid_q && aw_handshake) begin
+        inject_aw_valid_q <= 1'b0;
+      end
+      if (inject_w_valid_q && w_handshake) begin
+        inject_w_valid_q <= 1'b0;
+      end
+      if (inject_requests != inject_done && inject_ready) begin
+        inject_aw_valid_q <= 1'b1;
+        inject_w_valid_q <= 1'b1;
+        inject_aw_q <= inject_aw_request;
+        inject_w_q <= inject_w_request;
+      end
+
+      // Ready holds: low from the edge after the request until a beat has waited the chosen cycles
+      if (r_hold_q) begin
+        if (axi_rsp_i.r_valid) begin
+          r_hold_cycles_q <= r_hold_cycles_q + 1;
+          if (r_hold_cycles_q + 1 >= r_hold_length_q) begin
+            r_hold_q <= 1'b0;
+          end
+        end
+      end else if (r_hold_requests != r_hold_done) begin
+        r_hold_q <= 1'b1;
+        r_hold_cycles_q <= '0;
+        r_hold_length_q <= r_hold_length;
+      end
+      if (b_hold_q) begin
+        if (axi_rsp_i.b_valid) begin
+          b_hold_cycles_q <= b_hold_cycles_q + 1;
+          if (b_hold_cycles_q + 1 >= b_hold_length_q) begin
+            b_hold_q <= 1'b0;
+          end
+        end
+      end else if (b_hold_requests != b_hold_done) begin
+        b_hold_q <= 1'b1;
+        b_hold_cycles_q <= '0;
+        b_hold_length_q <= b_hold_length;
       end
 
       // Latch a halt request until the core stops
@@ -807,6 +895,15 @@ module srr_core_model
       if (parity_requests != parity_done) begin
         parity_done <= parity_requests;
       end
+      if (inject_requests != inject_done && inject_ready) begin
+        inject_done <= inject_requests;
+      end
+      if (!r_hold_q && r_hold_requests != r_hold_done) begin
+        r_hold_done <= r_hold_requests;
+      end
+      if (!b_hold_q && b_hold_requests != b_hold_done) begin
+        b_hold_done <= b_hold_requests;
+      end
       if (parity_error_o) begin
         parity_raised <= parity_raised + 1;
       end
@@ -830,7 +927,8 @@ module srr_core_model
       end
       if (restore_i.restart && (reads_owed_q != 32'(r_handshake) ||
                                 writes_owed_q != 32'(b_handshake) ||
-                                aw_pending_q || w_pending_q || ar_pending_q)) begin
+                                aw_pending_q || w_pending_q || ar_pending_q ||
+                                inject_aw_valid_q || inject_w_valid_q)) begin
         protocol_errors <= protocol_errors + 1;
         $display("[%0t] ERROR: core%0d restarted with %0d reads and %0d writes owed", $time,
                  HartId, reads_owed_q, writes_owed_q);
@@ -932,6 +1030,33 @@ module srr_core_model
   // Keep the parity-error output high from the next edge on, as a persistent fault would
   task automatic hold_parity_error(input bit hold);
     parity_hold = hold;
+  endtask
+
+  // Hold RREADY low from the next edge until the next R beat has been presented for `cycles`
+  // cycles, so that the beat is taken in the cycle after
+  task automatic hold_read_ready(input int unsigned cycles);
+    r_hold_length = cycles;
+    r_hold_requests++;
+  endtask
+
+  // Hold BREADY low the same way for the next B beat
+  task automatic hold_write_ready(input int unsigned cycles);
+    b_hold_length = cycles;
+    b_hold_requests++;
+  endtask
+
+  // Present one single-beat write of its own, with no commit record, after the next instruction
+  // that retires alone while no write response is owed; it stays presented until its handshakes
+  task automatic inject_write(input logic [31:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input logic [2:0] size);
+    inject_aw_request       = '0;
+    inject_aw_request.addr  = addr;
+    inject_aw_request.size  = size;
+    inject_aw_request.burst = AxiBurstIncr;
+    inject_w_request.data   = data;
+    inject_w_request.strb   = strb;
+    inject_w_request.last   = 1'b1;
+    inject_requests++;
   endtask
 
 endmodule

@@ -123,6 +123,8 @@ reported there with `srr_tb_top.error()`.
 | `flip_commit_output(mask)` | Flips bits of the next valid commit record after the commit stage's parity check, so that no parity error is raised and only the lockstep commit compare can see it |
 | `raise_parity_error()` | Pulses the parity-error output for one cycle |
 | `hold_parity_error(bit hold)` | Keeps the parity-error output high from the next edge on while `hold` is set, as a persistent fault would |
+| `hold_read_ready(cycles)`, `hold_write_ready(cycles)` | Holds RREADY (or BREADY) low from the next edge until the next R (or B) beat has been presented for `cycles` cycles, then takes it |
+| `inject_write(addr, data, strb, size)` | Presents one single-beat write with no commit record after the next instruction that retires alone while no B is owed, and keeps it presented until both handshakes |
 | `register_corrupt(int index)` | The register was flipped and has not been written since |
 
 A flipped register carries a mark until it is next written (by a retiring instruction, a
@@ -139,11 +141,12 @@ split-mode flips unseen.
 
 Timing: one instruction per cycle. A store presents AW and W together in the cycle it executes
 and retires at the edge where both handshakes are done. A load presents AR in its cycle and
-retires at the edge where R arrives. The core keeps RREADY and BREADY high and does not wait for
-B. After an abort, a request already presented stays valid until its handshake, and any response
-still owed is accepted and dropped; a response still owed at restart is a protocol error. Halt
-lets the instruction of the current cycle finish and raises `halted` after it. Abort raises
-`halted` one cycle later and retires nothing more. Restart loads the PC, drops `halted` and runs.
+retires at the edge where R arrives. The core keeps RREADY and BREADY high unless a test holds
+them, and it does not wait for B. After an abort, a request already presented stays valid until
+its handshake, and any response still owed is accepted and dropped; a response still owed at
+restart is a protocol error. Halt lets the instruction of the current cycle finish and raises
+`halted` after it. Abort raises `halted` one cycle later and retires nothing more. Restart loads
+the PC, drops `halted` and runs.
 
 ## Upset campaign (`u_campaign`, `u_sites`)
 
@@ -286,6 +289,11 @@ or is drained is only counted, and a discard of such a context fails.
 | `validate_i`, `discard_i` | `logic [NumContexts-1:0]` | `u_dut.u_sequencer.seq_journal_validate_o` and `seq_journal_discard_o` |
 
 With `+bypass` the block's core ports see idle inputs, so the model sees no traffic.
+
+In every cycle out of reset the model also checks the AXI4 handshake rule on the channels the
+block drives: a valid AW, W or AR on the memory port and a valid B or R on either core port must
+stay high with an unchanged payload until its ready is high. A drop or a change counts as a model
+error. Only a core that holds RREADY or BREADY low exercises it on the core ports.
 
 ## Programs and make targets
 
