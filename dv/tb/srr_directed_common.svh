@@ -452,6 +452,7 @@ endtask
 function automatic bit has_test(input string name);
   case (name)
     "landing_rollback", "parity_stuck", "device_behind_store", "drain_behind_store": return 1'b1;
+    "lockstep_beat_hold", "lockstep_oversize_store", "split_oversize_store": return 1'b1;
     "vp_error", "restore_restart", "full_journal_error", "vp_register_write", "containment",
           "csr_window", "retry_limit", "split_rollback_drain", "lockstep_load_address", "commit_mismatch",
           "device_order", "device_before_issue", "device_read_outstanding",

@@ -672,6 +672,7 @@ module srr_directed_tests;
   `include "srr_directed_upsets.svh"
   `include "srr_directed_review.svh"
   `include "srr_directed_discard.svh"
+  `include "srr_directed_ports.svh"
 
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
@@ -831,6 +832,18 @@ module srr_directed_tests;
       "abort_log_first":
       fork
         test_abort_log_first();
+      join
+      "lockstep_beat_hold":
+      fork
+        test_lockstep_beat_hold();
+      join
+      "lockstep_oversize_store":
+      fork
+        test_oversize_store(MODE_LOCKSTEP);
+      join
+      "split_oversize_store":
+      fork
+        test_oversize_store(MODE_SPLIT);
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase

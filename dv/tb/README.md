@@ -29,7 +29,8 @@ The directed tests are tasks of `srr_directed_tests`, in files included by topic
 (`srr_directed_common.svh`), rollback and restore (`srr_directed_recovery.svh`), retry and
 escalation (`srr_directed_retry.svh`), device, drain and reset (`srr_directed_device.svh`),
 journal upsets (`srr_directed_upsets.svh`), the cases of the design review
-(`srr_directed_review.svh`) and tag errors that meet an epoch close (`srr_directed_discard.svh`).
+(`srr_directed_review.svh`), tag errors that meet an epoch close (`srr_directed_discard.svh`), and
+responses held by the cores and stores wider than a word (`srr_directed_ports.svh`).
 
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
