@@ -6,7 +6,9 @@ module srr_formal_sim;
   localparam int unsigned Cycles = 200000;
 
   logic                          clk;
-  logic                          rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic                          rst_n = 1'b1;
   logic              [31:0]      random_word;
   logic                          flush;
   logic                          push;

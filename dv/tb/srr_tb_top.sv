@@ -14,7 +14,9 @@ module srr_tb_top;
   // Clock and reset; the models sample the reset both as a level and as an edge
   logic clk;
   /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic rst_n = 1'b1;
   /* verilator lint_on SYNCASYNCNET */
   longint unsigned cycle;
 

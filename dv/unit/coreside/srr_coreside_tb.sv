@@ -11,7 +11,9 @@ module srr_coreside_tb;
   } forward_entry_t;
 
   logic                                        clk;
-  logic                                        rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic                                        rst_n = 1'b1;
   int unsigned                                 cycle;
   int unsigned                                 errors;
 

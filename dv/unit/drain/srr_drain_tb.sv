@@ -13,7 +13,9 @@ module srr_drain_tb;
   localparam int unsigned WatchdogCycles = 1_000_000;
 
   logic                                      clk;
-  logic                                      rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic                                      rst_n = 1'b1;
   longint                                    cycle;
   int unsigned                               seed;
   int unsigned                               failures;

@@ -86,7 +86,9 @@ module srr_forward_tb
 
   // Clock, reset, configuration
   logic                                clk;
-  logic                                rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic                                rst_n = 1'b1;
   srr_config_t                         cfg;
 
   // Forwarding ports

@@ -26,7 +26,9 @@ module srr_journal_tb;
 
   // Clock, reset and the device under test
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -2367,6 +2369,7 @@ module srr_journal_tb;
     void'($urandom(seed));
     $display("journal: JournalDepth %0d, seed %0d", JournalDepth, seed);
 
+    rst_n = 1'b0;
     failures = 0;
     cfg = '0;
     cfg.mode = MODE_LOCKSTEP;

@@ -10,7 +10,9 @@ module srr_regmap_tb;
   localparam int unsigned WatchdogCycles = 50_000;
 
   logic clk;
-  logic rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic rst_n = 1'b1;
   srr_apb_req_t apb_req;
   srr_apb_rsp_t apb_rsp;
   int unsigned passed;

@@ -9,7 +9,9 @@ module srr_device_replay_tb;
   localparam srr_word_addr_t Other = srr_word_addr_t'(32'h4000_0004 >> 2);
 
   logic           clk;
-  logic           rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic           rst_n = 1'b1;
   logic           lockstep;
   logic           squash;
   logic           issue;

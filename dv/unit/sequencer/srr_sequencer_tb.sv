@@ -45,7 +45,9 @@ module srr_sequencer_tb;
   localparam logic [31:0] CommandForce = 32'h8;
 
   logic                                 clk;
-  logic                                 rst_n;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic                                 rst_n = 1'b1;
 
   // Register block and sequencer wiring
   srr_apb_req_t                         apb_req;

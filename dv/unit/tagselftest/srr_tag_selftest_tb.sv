@@ -18,7 +18,9 @@ module srr_tag_selftest_tb;
 
   // Clock, reset and the device under test
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // Start the reset high, so that asserting it at time 0 is a falling edge. A random initial low
+  // would leave every asynchronously reset flop at its random value until the first clock edge.
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -289,6 +291,7 @@ module srr_tag_selftest_tb;
   endtask
 
   initial begin
+    rst_n = 1'b0;
     failures = 0;
     landed = 1'b0;
     start = 1'b0;
