@@ -42,11 +42,16 @@ DV_WAIVERS   := $(wildcard rtl/lint/waivers.vlt) dv/tb/srr_tb.vlt dv/coverage/co
 # the test runs instead of running them again. The line counters split the core port's accept
 # vectors, which Verilator then reports as a circular bit dependency.
 DV_VFLAGS    := --cc --exe --main --timing --assert --timescale 1ns/1ps --top-module srr_tb_top \
-                --output-split 3000 --output-split-cfuncs 300 \
+                --x-assign unique --x-initial unique --output-split 3000 --output-split-cfuncs 300 \
                 --coverage-line --coverage-user -Wno-UNOPTFLAT \
                 -Idv/tb -Mdir $(DV_SIM_DIR) -o Vsrr_tb_top
 
 .PHONY: dv-programs dv-golden dv-sim dv-run top-test perf
+
+# Start a run from a random initial state drawn from the first +seed of its plusargs, which the
+# bench reads too, or from seed 1 like the bench when there is none
+DV_RANDOM_INIT = +verilator+rand+reset+2 \
+                 +verilator+seed+$$(echo " $(1) +seed=1" | grep -o " +seed=[0-9]*" | head -1 | cut -d= -f2)
 
 dv-programs: $(DV_OUTPUTS) $(DV_CASES)/selftest_patterns.txt
 
@@ -102,7 +107,8 @@ TEST ?= program
 ARGS ?=
 dv-run: $(DV_SIM) dv-programs dv-golden
 	@mkdir -p $(DV_RUN)
-	cd $(DV_CASES) && $(DV_SIM) +test=$(TEST) $(ARGS) 2>&1 | tee $(DV_RUN)/$(TEST).log
+	cd $(DV_CASES) && $(DV_SIM) +test=$(TEST) $(ARGS) $(call DV_RANDOM_INIT,$(ARGS)) 2>&1 | \
+	  tee $(DV_RUN)/$(TEST).log
 	@grep -q '^[0-9]* passed, 0 failed$$' $(DV_RUN)/$(TEST).log
 
 # Every line of the test list as a target of its own, so that the runs share the make job slots
@@ -118,7 +124,7 @@ $(DV_RESULTS): $(DV_RUN)/%.result: $(DV_SIM) dv-programs dv-golden dv-force
 	@mkdir -p $(DV_RUN)
 	@args=$$(sed -e 's/#.*//' $(DV_TEST_LIST) | awk '$$1 == "$*" { $$1 = ""; print }'); \
 	  TIMEFORMAT='%R %U %S'; \
-	  { time (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args \
+	  { time (cd $(DV_CASES) && timeout $(DV_TIMEOUT) $(DV_SIM) $$args $(call DV_RANDOM_INIT,$$args) \
 	    +verilator+coverage+file+$(DV_RUN)/$*.dat > $(DV_RUN)/$*.log 2>&1); } 2> $(DV_RUN)/$*.time; \
 	  status=$$?; \
 	  took=$$(awk '{ printf "%.0f s, %.0f s CPU", $$1, $$2 + $$3 }' $(DV_RUN)/$*.time); \
@@ -152,14 +158,15 @@ perf: $(DV_SIM) $(DV_CASES)/perf_0.hex $(DV_CASES)/perf_1.hex \
 	@mkdir -p $(DV_RUN)
 	@echo "perf: lockstep"
 	cd $(DV_CASES) && $(DV_SIM) +test=perf +mode=lockstep +interval=256 \
-	  +prog0=perf_0.hex > $(DV_RUN)/perf_lockstep.log 2>&1; \
+	  +prog0=perf_0.hex $(call DV_RANDOM_INIT) > $(DV_RUN)/perf_lockstep.log 2>&1; \
 	  grep -E 'perf:|passed' $(DV_RUN)/perf_lockstep.log
 	@echo "perf: split"
 	cd $(DV_CASES) && $(DV_SIM) +test=perf +mode=split +interval=256 \
-	  +prog0=perf_0.hex +prog1=perf_1.hex > $(DV_RUN)/perf_split.log 2>&1; \
+	  +prog0=perf_0.hex +prog1=perf_1.hex $(call DV_RANDOM_INIT) > $(DV_RUN)/perf_split.log 2>&1; \
 	  grep -E 'perf:|passed' $(DV_RUN)/perf_split.log
 	@echo "perf: load latency"
-	cd $(DV_CASES) && $(DV_SIM) +test=load_latency +seed=25 > $(DV_RUN)/perf_latency.log 2>&1; \
+	cd $(DV_CASES) && $(DV_SIM) +test=load_latency +seed=25 $(call DV_RANDOM_INIT,+seed=25) \
+	  > $(DV_RUN)/perf_latency.log 2>&1; \
 	  grep -E 'load_latency:|ERROR|passed' $(DV_RUN)/perf_latency.log
 	@grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_lockstep.log && \
 	  grep -q '^1 passed, 0 failed$$' $(DV_RUN)/perf_split.log && \
@@ -184,7 +191,9 @@ campaign: $(DV_SIM) dv-programs dv-golden
 	@seq 1 $(CAMPAIGN_SHARDS) | xargs -P $(JOBS) -I{} sh -c 'cd $(DV_CASES) && \
 	  timeout $(CAMPAIGN_TIMEOUT) stdbuf -oL $(DV_SIM) +test=campaign +seed=$$(( $(CAMPAIGN_SEED0) + {} )) \
 	    +injections=$$(( $(CAMPAIGN_INJECTIONS) / $(CAMPAIGN_SHARDS) )) \
-	    +single_runs=$(CAMPAIGN_SINGLE) +timeout=400000000 > $(CAMPAIGN_DIR)/shard_{}.log 2>&1; \
+	    +single_runs=$(CAMPAIGN_SINGLE) +timeout=400000000 \
+	    $(call DV_RANDOM_INIT,+seed=$$(( $(CAMPAIGN_SEED0) + {} ))) \
+	    > $(CAMPAIGN_DIR)/shard_{}.log 2>&1; \
 	  echo "campaign: shard {} $$(grep "^campaign: total" $(CAMPAIGN_DIR)/shard_{}.log || \
 	    echo "has no total line")"'
 	@scripts/campaign_summary.sh $(CAMPAIGN_DIR) $(CAMPAIGN_SHARDS) $(CAMPAIGN_TARGET)

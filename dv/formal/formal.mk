@@ -55,13 +55,17 @@ $(addprefix formal-,$(FORMAL_COVERS)): formal-%:
 	@echo "formal: $* reached every cover, $$(grep -o 'Elapsed process time.*' \
 	  $(BUILD)/formal/$*/logfile.txt | head -1)"
 
+# The SVA run starts from a random initial state on a fixed seed, which also seeds its stimulus
+FORMAL_SIM_INIT := +verilator+rand+reset+2 +verilator+seed+1
+
 $(FORMAL_SIM): $(FORMAL_RTL) $(FORMAL_SRC) $(FORMAL_DIR)/srr_formal_defs.svh
 	@mkdir -p $(BUILD)/formal/sim
-	$(VERILATOR) --binary --timing --assert -Wno-SYMRSVDWORD -I$(FORMAL_DIR) $(FORMAL_RTL) \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD \
+	  -I$(FORMAL_DIR) $(FORMAL_RTL) \
 	  $(FORMAL_SRC) --top-module srr_formal_sim -Mdir $(BUILD)/formal/sim -o srr_formal_sim \
 	  > $(BUILD)/formal/sim_build.log 2>&1 || { tail -20 $(BUILD)/formal/sim_build.log; exit 1; }
 
 formal-sim: $(FORMAL_SIM)
 	@echo "formal: concurrent SVA of the proofs on random stimulus"
-	set -o pipefail; timeout $(FORMAL_TIMEOUT) $(FORMAL_SIM) | tee $(BUILD)/formal/sim.log
+	set -o pipefail; timeout $(FORMAL_TIMEOUT) $(FORMAL_SIM) $(FORMAL_SIM_INIT) | tee $(BUILD)/formal/sim.log
 	@grep -q '^formal_sim: PASS' $(BUILD)/formal/sim.log

@@ -14,6 +14,9 @@ OPT_FAST ?= -O0
 VFLAGS = -fno-dfg --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
          -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN
 
+# Start from a random initial state drawn from the seed
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 .PHONY: test
 test:
 	@echo "checkpoint: building"
@@ -21,7 +24,6 @@ test:
 	  --top-module srr_checkpoint_tb -Mdir $(BUILD) -o srr_checkpoint_tb >/dev/null
 	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_checkpoint_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
 	@echo "checkpoint: running with seed $(SEED) from a random initial state"
-	$(BUILD)/srr_checkpoint_tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  | tee $(BUILD)/run.log
+	$(BUILD)/srr_checkpoint_tb +seed=$(SEED) $(RANDOM_INIT) | tee $(BUILD)/run.log
 	grep -q "checkpoint: PASS" $(BUILD)/run.log
 

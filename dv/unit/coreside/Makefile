@@ -10,7 +10,11 @@ SEED  ?= 1
 OPT_FAST ?= -O0
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = -fno-dfg --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD
+VFLAGS = -fno-dfg --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+         --timescale 1ns/1ps -Wno-SYMRSVDWORD
+
+# Start from a random initial state drawn from the seed
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: test
 test:
@@ -18,6 +22,6 @@ test:
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/coreside/tb.f --top-module srr_coreside_tb \
 	  -Mdir $(BUILD) -o srr_coreside_tb >/dev/null
 	+$(MAKE) -s --no-print-directory -C $(BUILD) -f Vsrr_coreside_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
-	@echo "coreside: running with seed $(SEED)"
-	$(BUILD)/srr_coreside_tb +seed=$(SEED) | tee $(BUILD)/run.log
+	@echo "coreside: running with seed $(SEED) from a random initial state"
+	$(BUILD)/srr_coreside_tb +seed=$(SEED) $(RANDOM_INIT) | tee $(BUILD)/run.log
 	grep -q "coreside: PASS" $(BUILD)/run.log

@@ -11,7 +11,11 @@ DEPTH ?= 128
 OPT_FAST ?= -O0
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = -fno-dfg --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = -fno-dfg --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+         -Wno-SYMRSVDWORD
+
+# Start from a random initial state drawn from the seed
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: test
 test:
@@ -20,6 +24,6 @@ test:
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/drain/tb.f --top-module srr_drain_tb \
 	  -GJournalDepth=$(DEPTH) -Mdir $(BUILD)/$(DEPTH) -o srr_drain_tb >/dev/null
 	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_drain_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
-	@echo "drain: running with seed $(SEED)"
-	$(BUILD)/$(DEPTH)/srr_drain_tb +seed=$(SEED) +verilator+seed+$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
+	@echo "drain: running with seed $(SEED) from a random initial state"
+	$(BUILD)/$(DEPTH)/srr_drain_tb +seed=$(SEED) $(RANDOM_INIT) | tee $(BUILD)/$(DEPTH)/run.log
 	grep -q "drain: PASS" $(BUILD)/$(DEPTH)/run.log

@@ -11,7 +11,11 @@ DEPTH ?= 128
 OPT_FAST ?= -O1
 
 # The restore record's abort field matches a C++ name, which Verilator renames safely
-VFLAGS = -fno-dfg --cc --exe --main --timing --assert -Wno-SYMRSVDWORD
+VFLAGS = -fno-dfg --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+         -Wno-SYMRSVDWORD
+
+# Start from a random initial state drawn from the seed
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: test
 test:
@@ -20,6 +24,6 @@ test:
 	cd $(ROOT) && verilator $(VFLAGS) -GDepth=$(DEPTH) -f dv/unit/forward/tb.f \
 	  --top-module srr_forward_tb -Mdir $(BUILD)/$(DEPTH) -o srr_forward_tb >/dev/null
 	+$(MAKE) -s --no-print-directory -C $(BUILD)/$(DEPTH) -f Vsrr_forward_tb.mk OPT_FAST=$(OPT_FAST) >/dev/null
-	@echo "forward: running with seed $(SEED)"
-	$(BUILD)/$(DEPTH)/srr_forward_tb +seed=$(SEED) | tee $(BUILD)/$(DEPTH)/run.log
+	@echo "forward: running with seed $(SEED) from a random initial state"
+	$(BUILD)/$(DEPTH)/srr_forward_tb +seed=$(SEED) $(RANDOM_INIT) | tee $(BUILD)/$(DEPTH)/run.log
 	grep -q "forward: PASS" $(BUILD)/$(DEPTH)/run.log

@@ -4,9 +4,14 @@ SHELL := /bin/bash
 
 ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/regmap
+SEED  ?= 1
 CC    ?= gcc
 
-VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-SYMRSVDWORD
+VFLAGS = --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
+         -Wno-SYMRSVDWORD
+
+# Start from a random initial state drawn from the seed
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: test
 test:
@@ -18,6 +23,7 @@ test:
 	@echo "regmap: building"
 	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/regmap/tb.f --top-module srr_regmap_tb \
 	  -Mdir $(BUILD) -o srr_regmap_tb >/dev/null
-	@echo "regmap: reading every offset"
-	set -o pipefail; $(BUILD)/srr_regmap_tb +list=$(BUILD)/srr_regs_list.txt | tee $(BUILD)/run.log
+	@echo "regmap: reading every offset from a random initial state"
+	set -o pipefail; $(BUILD)/srr_regmap_tb +list=$(BUILD)/srr_regs_list.txt $(RANDOM_INIT) | \
+	  tee $(BUILD)/run.log
 	grep -q "^[0-9]* passed, 0 failed$$" $(BUILD)/run.log

@@ -65,6 +65,11 @@ you set it or pass `-j`). Every Verilator build, every top-level run and every m
 target of its own, so they share these job slots. When `ccache` is installed, the C++ of the
 testbenches is compiled through it, with the cache in `build/ccache` unless `CCACHE_DIR` is set.
 
+Every model of `make test`, `make mutants` and the SVA run of `make formal` is built with
+`--x-assign unique --x-initial unique` and starts from a random initial state
+(`+verilator+rand+reset+2`). The state is drawn from the run's own seed (its `+seed`, or 1 where
+it has none), so the runs differ from one another but every CI run repeats them exactly.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout-size build, and on the full-size build with the checkers; Verible format check. Waivers are in `rtl/lint/waivers.vlt`, each with its reason |
