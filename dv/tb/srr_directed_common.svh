@@ -463,6 +463,7 @@ function automatic bit has_test(input string name);
           "close_window_load_split", "parity_drain_wait", "tag_repair_fail", "tag_rewrite_close",
           "commit_valid_mismatch", "abort_stagger_parity", "abort_log_first":
     return 1'b1;
+    "err_count_split", "err_count_lockstep", "err_count_held", "err_count_drain_flag": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction

@@ -672,6 +672,7 @@ module srr_directed_tests;
   `include "srr_directed_upsets.svh"
   `include "srr_directed_review.svh"
   `include "srr_directed_discard.svh"
+  `include "srr_directed_counters.svh"
 
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
@@ -831,6 +832,22 @@ module srr_directed_tests;
       "abort_log_first":
       fork
         test_abort_log_first();
+      join
+      "err_count_split":
+      fork
+        test_err_count_split();
+      join
+      "err_count_lockstep":
+      fork
+        test_err_count_lockstep();
+      join
+      "err_count_held":
+      fork
+        test_err_count_held();
+      join
+      "err_count_drain_flag":
+      fork
+        test_err_count_drain_flag();
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase
