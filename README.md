@@ -542,14 +542,13 @@ as KNOWN without failing.
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
-| Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change and the fix of R30 came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
+| Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores and the ERR_COUNT event came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
 | Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. Of the others, none finished detailed routing. The best figures are -0.05 ns of setup slack after global routing of the journal, -1.39 ns of `srr_sequencer` with 5,112 violations after the first detailed routing iteration, -2.25 ns of `srr_forward` on a path through the unit from port to port, and +0.77 ns of `srr_checkpoint` after clock tree synthesis. Four units have not been laid out. The block is therefore not released |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, and the sequencer still left 5,112. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
-| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` in an earlier run. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing |
-| Journal unit test at the layout depth | not run in CI | `make test` builds the journal testbench at `JournalDepth=128` only. The layout depth of 32 is linted and elaborated in CI and passes `make unit-journal DEPTHS="128 32"` with seed 1, but that build is left out of `make test` because it costs about 100 CPU seconds (96 s after the depth-128 build had filled `ccache` with the Verilator runtime, 108 s from an empty one), almost all of it C++ compilation. The run itself takes 3 s |
+| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` in an earlier run. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The targets measured under load (see "CI time") take about 160 CPU minutes, so 2 cores need at least 80 minutes of wall time. The whole `.ci/run` on an idle 8-core machine took 198 CPU minutes, which on 2 cores comes to about 100 minutes, close to the 120-minute limit. The top-level runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
