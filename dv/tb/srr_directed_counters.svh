@@ -38,8 +38,8 @@ always @(posedge srr_tb_top.clk) begin
     end
     if (srr_tb_top.mem_axi_rsp.b_valid && srr_tb_top.mem_axi_req.b_ready &&
         srr_tb_top.mem_axi_rsp.b.resp != AxiRespOkay) begin
-      err_count_slverr.push_back(srr_tb_top.cycle + ErrCountDrainFlagDelay);
-      err_count_cycles[srr_tb_top.cycle+ErrCountDrainFlagDelay] = 1'b1;
+      err_count_slverr.push_back(srr_tb_top.cycle + 64'(ErrCountDrainFlagDelay));
+      err_count_cycles[srr_tb_top.cycle+64'(ErrCountDrainFlagDelay)] = 1'b1;
     end
   end
 end
