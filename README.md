@@ -318,39 +318,43 @@ The same properties are concurrent assertions in these bound checkers, listed in
 the local counts of every kept module to its unit by instance path. It fails if the units do not
 sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
 gives three `make synth` runs at full size: before and after the area changes listed below the
-table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+0.890 ns). The last run
+table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.054 ns). The last run
 adds to the second the self-test multiplexers of both comparators, tag repair, the (42,35) tag
 code, the device replay entry, the drain stop, the memory port's hold, the tag self-test, the
-close-window classing and the VP hold on an open tag error. Its worst path runs from the tag
+close-window classing, the VP hold on an open tag error, the held B and R beats toward core 1,
+the watermark clipped to the ring size and the ERR_COUNT event. Its worst path runs from the tag
 repair's decode into the tag check bits of every entry.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,421 | 5,888 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,689 | 1,667 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,707 | 804 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,770 | 2,132 | 16 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 33,959 | 5,888 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 17,931 | 1,699 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,741 | 804 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,481 | 2,132 | 16 |
 | Memory port | 1,101 | 407 | 1,101 | 407 | 1,267 | 417 | 0 |
-| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,529 | 2,011 | 0 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,842 | 2,058 | 0 |
 | Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,054 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,849 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,434 | 279 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,448 | 1,592 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,853 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,162 | 234 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,255 | 1,592 | 0 |
 | Top and reset synchronizer | 3 | 2 | 3 | 2 | 243 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 136,411 | 22,484 | 272 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,788 | 22,518 | 272 |
 
-The same RTL without the in-flight table change described below gave 136,369 cells, 22,484 flops
-and the same worst path. Between those two runs the tag array and the drain engine, which the
-change does not touch, differ by +218 and -177 cells.
+The run before the held beats, the clipped watermark and the ERR_COUNT event gave 136,411 cells,
+22,484 flops and +0.890 ns on the same worst path. Units that those changes do not touch differ
+between the two runs by up to 560 cells (tag array -462, journal pipeline -758 with 32 more flops,
+drain engine -289), because the flow's optimization does not give the same netlist for a changed
+design. The sequencer has 45 flops fewer than in that run, with every flop of its error log, held
+report and counter events present. Which flops the earlier run kept was not looked into.
 
 `make synth` also reports the worst path of three groups that start at the tag flops or end in
 the same cycle as the tag checks. All three meet the clock with more slack than the worst path.
 
 | Path group | Path | Worst setup slack |
 |---|---|---:|
-| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its error log (`seq_apb_error_o`) | +3.185 ns |
-| `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.480 ns |
-| `tag_check_inflight` | A tag field flop, its tag check, the tag error reduction and the intake pick and accept of the journal into a flop of the in-flight store table (`valid_q`) | +4.598 ns |
+| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its held log report (`hold_q`) | +3.487 ns |
+| `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.468 ns |
+| `tag_check_inflight` | A tag field flop, its tag check, the tag error reduction and the intake pick and accept of the journal into a flop of the in-flight store table (`valid_q`) | +4.644 ns |
 
 A layout of `srr_journal` at `JournalDepth=32` gave a worst setup slack of -0.05 ns after global
 routing on the last group, ending at the in-flight table's data flops. The table now writes the
