@@ -25,7 +25,13 @@ module srr_tb_top;
     forever #(HalfPeriod) clk = !clk;
   end
 
+  // Assert the reset at time 0, with the synchronizer output set high just before, so that its
+  // fall is an edge to every flop behind it. From a random low start those flops would keep their
+  // random values until the first clock edge, which a reset held from power-up never shows.
   initial begin
+`ifndef SRR_GATE_LEVEL
+    u_dut.u_reset_sync.second_q = 1'b1;
+`endif
     rst_n = 1'b0;
   end
 
