@@ -28,6 +28,9 @@ module srr_hsiao_code_check #(
   check_t                                         dec_syndrome;
   srr_ecc_class_e                                 dec_class;
 
+  // Hold done low from before time 0, so that the testbench never reads a random initial high
+  logic                                           done = 1'b0;
+
   if (InfoWidth == 67) begin : g_journal
     assign columns = srr_hsiao_pkg::HsiaoJournalColumns;
   end else begin : g_checkpoint
@@ -182,14 +185,15 @@ module srr_hsiao_code_check #(
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed + InfoWidth));
-    done_o   = 1'b0;
     errors_o = 0;
     #1;
     check_matrix();
     check_clean();
     check_single();
     check_double();
-    done_o = 1'b1;
+    done = 1'b1;
   end
+
+  assign done_o = done;
 
 endmodule
