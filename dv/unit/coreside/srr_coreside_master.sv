@@ -12,6 +12,7 @@ module srr_coreside_master
     input  logic         [31:0] seed_i,
     input  logic                squash_i,
     input  logic                hold_ready_i,
+    input  logic                hold_b_ready_i,
     input  logic         [ 2:0] store_size_i,
     output srr_axi_req_t        axi_req_o,
     input  srr_axi_rsp_t        axi_rsp_i,
@@ -136,6 +137,7 @@ module srr_coreside_master
   logic                              write_response_handshake;
   logic                              read_data_handshake;
   logic                              bypass_commit;
+  logic                              response_held;
 
   int unsigned                       errors_q;
   int unsigned                       writes_done_q;
@@ -174,6 +176,10 @@ module srr_coreside_master
     end
   end
 
+  // A core may hold a shown B across a restart when that write is all it has outstanding
+  assign response_held = !req_q.aw_valid && !req_q.w_valid && !req_q.ar_valid &&
+      writes_owed_q == 1 && reads_owed_q == 0 && axi_rsp_i.b_valid && !req_q.b_ready;
+
   assign idle_o = !req_q.aw_valid && !req_q.w_valid && !req_q.ar_valid && writes_owed_q == 0 &&
       reads_owed_q == 0;
   assign errors_o = errors_q;
@@ -209,7 +215,7 @@ module srr_coreside_master
       commit_q         <= '0;
       bypass_q         <= 1'b0;
       pc_q             <= 32'h0000_0100;
-      if (!idle_o) begin
+      if (!idle_o && !response_held) begin
         $display("%s: ERROR restart while transactions are outstanding", Name);
         errors_q <= errors_q + 1;
       end
@@ -373,7 +379,7 @@ module srr_coreside_master
       end
 
       // Response readys, random only while running, low while asked to hold
-      next_req.b_ready = !hold_ready_i && (!run_i || r0[6:4] != 3'd0);
+      next_req.b_ready = !hold_ready_i && !hold_b_ready_i && (!run_i || r0[6:4] != 3'd0);
       next_req.r_ready = !hold_ready_i && (!run_i || r0[9:7] != 3'd0);
       req_q <= next_req;
 

@@ -90,10 +90,14 @@ module srr_coreside_tb;
   logic              [StaggerCycles-1:0]       run_delay_q;
   logic              [StaggerCycles-1:0]       restart_delay_q;
   logic              [StaggerCycles-1:0]       hold_ready_delay_q;
+  logic              [StaggerCycles-1:0]       hold_b_delay_q;
   logic              [StaggerCycles-1:0][ 2:0] store_size_delay_q;
   logic                                        leader_hold_ready;
+  logic                                        leader_hold_b;
+  logic                                        follower_hold_b;
   logic              [              2:0]       leader_store_size;
   logic              [     NumCores-1:0]       master_hold_ready;
+  logic              [     NumCores-1:0]       master_hold_b;
   logic              [     NumCores-1:0][ 2:0] master_store_size;
   logic                                        leader_run;
   logic                                        leader_restart;
@@ -141,25 +145,30 @@ module srr_coreside_tb;
       run_delay_q        <= '0;
       restart_delay_q    <= '0;
       hold_ready_delay_q <= '0;
+      hold_b_delay_q     <= '0;
       store_size_delay_q <= '0;
     end else begin
       run_delay_q        <= {run_delay_q[StaggerCycles-2:0], leader_run};
       restart_delay_q    <= {restart_delay_q[StaggerCycles-2:0], leader_restart};
       hold_ready_delay_q <= {hold_ready_delay_q[StaggerCycles-2:0], leader_hold_ready};
+      hold_b_delay_q     <= {hold_b_delay_q[StaggerCycles-2:0], leader_hold_b};
       store_size_delay_q <= {store_size_delay_q[StaggerCycles-2:0], leader_store_size};
     end
   end
 
-  assign master_run[0]        = leader_run;
-  assign master_restart[0]    = leader_restart;
-  assign master_seed[0]       = leader_seed;
-  assign master_run[1]        = lockstep ? run_delay_q[StaggerCycles-1] : follower_run;
-  assign master_restart[1]    = lockstep ? restart_delay_q[StaggerCycles-1] : follower_restart;
-  assign master_seed[1]       = lockstep ? leader_seed : follower_seed;
+  assign master_run[0] = leader_run;
+  assign master_restart[0] = leader_restart;
+  assign master_seed[0] = leader_seed;
+  assign master_run[1] = lockstep ? run_delay_q[StaggerCycles-1] : follower_run;
+  assign master_restart[1] = lockstep ? restart_delay_q[StaggerCycles-1] : follower_restart;
+  assign master_seed[1] = lockstep ? leader_seed : follower_seed;
   assign master_hold_ready[0] = leader_hold_ready;
   assign master_store_size[0] = leader_store_size;
   assign master_hold_ready[1] = lockstep ? hold_ready_delay_q[StaggerCycles-1] : leader_hold_ready;
   assign master_store_size[1] = lockstep ? store_size_delay_q[StaggerCycles-1] : leader_store_size;
+  assign master_hold_b[0] = leader_hold_b;
+  assign master_hold_b[1]     = (lockstep ? hold_b_delay_q[StaggerCycles-1] : leader_hold_b) ||
+      follower_hold_b;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_master
     srr_coreside_master #(
@@ -172,6 +181,7 @@ module srr_coreside_tb;
         .seed_i            (master_seed[core]),
         .squash_i          (seq_port_squash[core]),
         .hold_ready_i      (master_hold_ready[core]),
+        .hold_b_ready_i    (master_hold_b[core]),
         .store_size_i      (master_store_size[core]),
         .axi_req_o         (master_req[core]),
         .axi_rsp_i         (master_rsp[core]),
@@ -934,6 +944,135 @@ module srr_coreside_tb;
     end
   endtask
 
+  // Core 1 is owed nothing but a B that it is shown and holds back
+  function automatic logic follower_holds_last_b();
+    return !master_req[1].aw_valid && !master_req[1].w_valid && !master_req[1].ar_valid &&
+        g_master[1].u_master.writes_owed_q == 1 && g_master[1].u_master.reads_owed_q == 0 &&
+        core_axi_rsp[1].b_valid && !core_axi_req[1].b_ready;
+  endfunction
+
+  function automatic logic follower_owes_nothing();
+    return !master_req[1].aw_valid && !master_req[1].w_valid && !master_req[1].ar_valid &&
+        g_master[1].u_master.writes_owed_q == 0 && g_master[1].u_master.reads_owed_q == 0;
+  endfunction
+
+  // Run core 1 with its Bs held back, stop it, then let the Bs go one at a time until core 1 holds
+  // only the last one. In split mode core 0 stays stopped and goes idle.
+  task automatic hold_last_b(output logic held);
+    int unsigned waited;
+    held = 1'b0;
+    for (int unsigned round = 0; round < 20 && !held; round++) begin
+      if (lockstep) begin
+        leader_hold_b <= 1'b1;
+        leader_run    <= 1'b1;
+      end else begin
+        follower_hold_b <= 1'b1;
+        follower_run    <= 1'b1;
+      end
+      step(40);
+      leader_run   <= 1'b0;
+      follower_run <= 1'b0;
+      waited = 0;
+      while (waited < 200) begin
+        step(StaggerCycles + 2);
+        waited++;
+        if (follower_holds_last_b() && (lockstep || master_idle[0])) begin
+          held = 1'b1;
+          break;
+        end
+        if (follower_owes_nothing()) break;
+
+        // Release one B while core 1 is owed more than one write
+        if (core_axi_rsp[1].b_valid && g_master[1].u_master.writes_owed_q > 1) begin
+          leader_hold_b   <= 1'b0;
+          follower_hold_b <= 1'b0;
+          step(1);
+          if (lockstep) leader_hold_b <= 1'b1;
+          else follower_hold_b <= 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Keep a B held by core 1 across the change from lockstep to split mode, then have core 1's own
+  // port queue a B of its own behind it. Taking the held B must leave port 1's B in place.
+  task automatic held_b_to_split();
+    logic        held;
+    int unsigned waited;
+    int unsigned writes_before;
+    hold_last_b(held);
+    if (!held || !u_lockstep_axi.held_b_valid_q) begin
+      $display("tb: ERROR core 1 held no B at the change to split mode");
+      errors++;
+    end
+    $display("tb: core 1 holds B id %0h at cycle %0d, changing to split mode",
+             core_axi_rsp[1].b.id, cycle);
+    cfg.mode <= MODE_SPLIT;
+    step(4);
+    writes_before = master_writes[1];
+    follower_run <= 1'b1;
+    waited = 0;
+    while (!(port_axi_rsp[1].b_valid && u_lockstep_axi.held_b_valid_q) && waited < 2000) begin
+      step(1);
+      waited++;
+    end
+    follower_run <= 1'b0;
+    if (waited >= 2000) begin
+      $display("tb: ERROR port 1 queued no B behind the held B");
+      errors++;
+    end else begin
+      $display("tb: port 1 queues B id %0h behind the held B at cycle %0d", port_axi_rsp[1].b.id,
+               cycle);
+    end
+    leader_hold_b <= 1'b0;
+    quiesce();
+    if (master_writes[1] < writes_before + 2) begin
+      $display("tb: ERROR core 1 took %0d Bs after the change to split mode",
+               master_writes[1] - writes_before);
+      errors++;
+    end
+  endtask
+
+  // Keep a B from port 1 held by core 1 across the change from split to lockstep mode and take it
+  // just after core 1's first lockstep store. Every lockstep B must still reach core 1.
+  task automatic held_b_to_lockstep(logic [31:0] seed);
+    logic        held;
+    int unsigned waited;
+    int unsigned writes_before;
+    int unsigned writes_leader_before;
+    hold_last_b(held);
+    if (!held || !u_lockstep_axi.held_b_valid_q) begin
+      $display("tb: ERROR core 1 held no B at the change to lockstep mode");
+      errors++;
+    end
+    $display("tb: core 1 holds B id %0h at cycle %0d, changing to lockstep mode",
+             core_axi_rsp[1].b.id, cycle);
+    writes_before        = master_writes[1];
+    writes_leader_before = master_writes[0];
+    cfg.mode <= MODE_LOCKSTEP;
+    step(4);
+    restart(0, seed);
+    waited = 0;
+    while (!(master_req[1].aw_valid && core_axi_rsp[1].aw_ready) && waited < 2000) begin
+      step(1);
+      waited++;
+    end
+    if (waited >= 2000 || !u_lockstep_axi.held_b_valid_q) begin
+      $display("tb: ERROR core 1 made no lockstep store while holding the B");
+      errors++;
+    end else begin
+      $display("tb: core 1 stores in lockstep at cycle %0d, taking the held B", cycle);
+    end
+    follower_hold_b <= 1'b0;
+    step(1000);
+    quiesce();
+    if (master_writes[1] - writes_before != master_writes[0] + 1 - writes_leader_before) begin
+      $display("tb: ERROR core 1 took %0d Bs in lockstep, core 0 took %0d",
+               master_writes[1] - writes_before, master_writes[0] - writes_leader_before);
+      errors++;
+    end
+  endtask
+
   task automatic report_progress(string phase);
     $display("tb: %s done at cycle %0d, writes %0d/%0d, reads %0d/%0d, store commits %0d/%0d",
              phase, cycle, master_writes[0], master_writes[1], master_reads[0], master_reads[1],
@@ -970,6 +1109,8 @@ module srr_coreside_tb;
     detections          = 0;
     leader_run          = 1'b0;
     leader_hold_ready   = 1'b0;
+    leader_hold_b       = 1'b0;
+    follower_hold_b     = 1'b0;
     leader_store_size   = '0;
     leader_restart      = 1'b0;
     follower_run        = 1'b0;
@@ -1160,6 +1301,13 @@ module srr_coreside_tb;
     rollback(0, seed + 203);
     traffic(1000, 0, seed);
     report_progress("lockstep detection");
+
+    // A B held by core 1 across each mode change
+    held_b_to_split();
+    held_b_to_lockstep(seed * 53);
+    restart(0, seed * 59);
+    traffic(500, 0, seed);
+    report_progress("B held across mode changes");
 
     // Reset in mid-traffic, then traffic from the first cycle after reset
     $display("tb: reset under traffic");
