@@ -13,6 +13,7 @@ module srr_coreside_master
     input  logic                squash_i,
     input  logic                hold_ready_i,
     input  logic                hold_b_ready_i,
+    input  logic                hold_r_ready_i,
     input  logic         [ 2:0] store_size_i,
     output srr_axi_req_t        axi_req_o,
     input  srr_axi_rsp_t        axi_rsp_i,
@@ -176,9 +177,12 @@ module srr_coreside_master
     end
   end
 
-  // A core may hold a shown B across a restart when that write is all it has outstanding
+  // A core may hold a shown B or last R beat across a restart when that transfer is all it has
+  // outstanding
   assign response_held = !req_q.aw_valid && !req_q.w_valid && !req_q.ar_valid &&
-      writes_owed_q == 1 && reads_owed_q == 0 && axi_rsp_i.b_valid && !req_q.b_ready;
+      ((writes_owed_q == 1 && reads_owed_q == 0 && axi_rsp_i.b_valid && !req_q.b_ready) ||
+       (writes_owed_q == 0 && reads_owed_q == 1 && axi_rsp_i.r_valid && axi_rsp_i.r.last &&
+        !req_q.r_ready));
 
   assign idle_o = !req_q.aw_valid && !req_q.w_valid && !req_q.ar_valid && writes_owed_q == 0 &&
       reads_owed_q == 0;
@@ -380,7 +384,7 @@ module srr_coreside_master
 
       // Response readys, random only while running, low while asked to hold
       next_req.b_ready = !hold_ready_i && !hold_b_ready_i && (!run_i || r0[6:4] != 3'd0);
-      next_req.r_ready = !hold_ready_i && (!run_i || r0[9:7] != 3'd0);
+      next_req.r_ready = !hold_ready_i && !hold_r_ready_i && (!run_i || r0[9:7] != 3'd0);
       req_q <= next_req;
 
       // Commit records; stores commit in order after their handshake

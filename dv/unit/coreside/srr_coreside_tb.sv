@@ -95,9 +95,12 @@ module srr_coreside_tb;
   logic                                        leader_hold_ready;
   logic                                        leader_hold_b;
   logic                                        follower_hold_b;
+  logic                                        follower_hold_r;
+  logic                                        follower_read_seen_q;
   logic              [              2:0]       leader_store_size;
   logic              [     NumCores-1:0]       master_hold_ready;
   logic              [     NumCores-1:0]       master_hold_b;
+  logic              [     NumCores-1:0]       master_hold_r;
   logic              [     NumCores-1:0][ 2:0] master_store_size;
   logic                                        leader_run;
   logic                                        leader_restart;
@@ -170,6 +173,20 @@ module srr_coreside_tb;
   assign master_hold_b[1]     = (lockstep ? hold_b_delay_q[StaggerCycles-1] : leader_hold_b) ||
       follower_hold_b;
 
+  // Release core 1's R hold after its first read in lockstep, so that it takes a held R while
+  // that read is owed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follower_read_seen_q <= 1'b0;
+    end else begin
+      follower_read_seen_q <= follower_hold_r && (follower_read_seen_q ||
+          (lockstep && core_axi_req[1].ar_valid && core_axi_rsp[1].ar_ready));
+    end
+  end
+
+  assign master_hold_r[0] = 1'b0;
+  assign master_hold_r[1] = follower_hold_r && !follower_read_seen_q;
+
   for (genvar core = 0; core < NumCores; core++) begin : g_master
     srr_coreside_master #(
         .Name(core == 0 ? "core0" : "core1")
@@ -182,6 +199,7 @@ module srr_coreside_tb;
         .squash_i          (seq_port_squash[core]),
         .hold_ready_i      (master_hold_ready[core]),
         .hold_b_ready_i    (master_hold_b[core]),
+        .hold_r_ready_i    (master_hold_r[core]),
         .store_size_i      (master_store_size[core]),
         .axi_req_o         (master_req[core]),
         .axi_rsp_i         (master_rsp[core]),
@@ -944,11 +962,15 @@ module srr_coreside_tb;
     end
   endtask
 
-  // Core 1 is owed nothing but a B that it is shown and holds back
-  function automatic logic follower_holds_last_b();
-    return !master_req[1].aw_valid && !master_req[1].w_valid && !master_req[1].ar_valid &&
-        g_master[1].u_master.writes_owed_q == 1 && g_master[1].u_master.reads_owed_q == 0 &&
-        core_axi_rsp[1].b_valid && !core_axi_req[1].b_ready;
+  // Core 1 is owed nothing but a B, or the last beat of a read, that it is shown and holds back
+  function automatic logic follower_holds_last(logic write_channel);
+    if (master_req[1].aw_valid || master_req[1].w_valid || master_req[1].ar_valid) return 1'b0;
+    if (write_channel) begin
+      return g_master[1].u_master.writes_owed_q == 1 && g_master[1].u_master.reads_owed_q == 0 &&
+          core_axi_rsp[1].b_valid && !core_axi_req[1].b_ready;
+    end
+    return g_master[1].u_master.writes_owed_q == 0 && g_master[1].u_master.reads_owed_q == 1 &&
+        core_axi_rsp[1].r_valid && core_axi_rsp[1].r.last && !core_axi_req[1].r_ready;
   endfunction
 
   function automatic logic follower_owes_nothing();
@@ -956,19 +978,22 @@ module srr_coreside_tb;
         g_master[1].u_master.writes_owed_q == 0 && g_master[1].u_master.reads_owed_q == 0;
   endfunction
 
-  // Run core 1 with its Bs held back, stop it, then let the Bs go one at a time until core 1 holds
-  // only the last one. In split mode core 0 stays stopped and goes idle.
-  task automatic hold_last_b(output logic held);
+  task automatic set_hold(logic write_channel, logic value);
+    if (!write_channel) follower_hold_r <= value;
+    else if (lockstep) leader_hold_b <= value;
+    else follower_hold_b <= value;
+  endtask
+
+  // Run core 1 with one response channel held back, stop it, then let the responses go one at a
+  // time until core 1 holds only the last one. In split mode core 0 stays stopped and goes idle.
+  task automatic hold_last(logic write_channel, output logic held);
     int unsigned waited;
+    logic        more;
     held = 1'b0;
     for (int unsigned round = 0; round < 20 && !held; round++) begin
-      if (lockstep) begin
-        leader_hold_b <= 1'b1;
-        leader_run    <= 1'b1;
-      end else begin
-        follower_hold_b <= 1'b1;
-        follower_run    <= 1'b1;
-      end
+      set_hold(write_channel, 1'b1);
+      if (lockstep) leader_run <= 1'b1;
+      else follower_run <= 1'b1;
       step(40);
       leader_run   <= 1'b0;
       follower_run <= 1'b0;
@@ -976,19 +1001,23 @@ module srr_coreside_tb;
       while (waited < 200) begin
         step(StaggerCycles + 2);
         waited++;
-        if (follower_holds_last_b() && (lockstep || master_idle[0])) begin
+        if (follower_holds_last(write_channel) && (lockstep || master_idle[0])) begin
           held = 1'b1;
           break;
         end
         if (follower_owes_nothing()) break;
 
-        // Release one B while core 1 is owed more than one write
-        if (core_axi_rsp[1].b_valid && g_master[1].u_master.writes_owed_q > 1) begin
-          leader_hold_b   <= 1'b0;
-          follower_hold_b <= 1'b0;
+        // Release one response while core 1 is owed more than the one to hold
+        if (write_channel) begin
+          more = core_axi_rsp[1].b_valid && g_master[1].u_master.writes_owed_q > 1;
+        end else begin
+          more = core_axi_rsp[1].r_valid &&
+              (g_master[1].u_master.reads_owed_q > 1 || !core_axi_rsp[1].r.last);
+        end
+        if (more) begin
+          set_hold(write_channel, 1'b0);
           step(1);
-          if (lockstep) leader_hold_b <= 1'b1;
-          else follower_hold_b <= 1'b1;
+          set_hold(write_channel, 1'b1);
         end
       end
     end
@@ -1000,7 +1029,7 @@ module srr_coreside_tb;
     logic        held;
     int unsigned waited;
     int unsigned writes_before;
-    hold_last_b(held);
+    hold_last(1'b1, held);
     if (!held || !u_lockstep_axi.held_b_valid_q) begin
       $display("tb: ERROR core 1 held no B at the change to split mode");
       errors++;
@@ -1033,45 +1062,57 @@ module srr_coreside_tb;
     end
   endtask
 
-  // Keep a B from port 1 held by core 1 across the change from split to lockstep mode and take it
-  // just after core 1's first lockstep store. Every lockstep B must still reach core 1.
-  task automatic held_b_to_lockstep(logic [31:0] seed);
+  // Keep a last R beat from port 1 held by core 1 across the change from split to lockstep mode
+  // and take it while core 1's first lockstep read is owed. Every lockstep R must still reach
+  // core 1.
+  task automatic held_r_to_lockstep(logic [31:0] seed);
     logic        held;
     int unsigned waited;
-    int unsigned writes_before;
-    int unsigned writes_leader_before;
-    hold_last_b(held);
-    if (!held || !u_lockstep_axi.held_b_valid_q) begin
-      $display("tb: ERROR core 1 held no B at the change to lockstep mode");
+    int unsigned reads_before;
+    int unsigned reads_leader_before;
+    hold_last(1'b0, held);
+    if (!held || !u_lockstep_axi.held_r_valid_q) begin
+      $display("tb: ERROR core 1 held no R at the change to lockstep mode");
       errors++;
     end
-    $display("tb: core 1 holds B id %0h at cycle %0d, changing to lockstep mode",
-             core_axi_rsp[1].b.id, cycle);
-    writes_before        = master_writes[1];
-    writes_leader_before = master_writes[0];
+    $display("tb: core 1 holds R id %0h at cycle %0d, changing to lockstep mode",
+             core_axi_rsp[1].r.id, cycle);
+    reads_before        = master_reads[1];
+    reads_leader_before = master_reads[0];
+    held_r_taken_owed   = 0;
     cfg.mode <= MODE_LOCKSTEP;
     step(4);
     restart(0, seed);
     waited = 0;
-    while (!(master_req[1].aw_valid && core_axi_rsp[1].aw_ready) && waited < 2000) begin
+    while (u_lockstep_axi.held_r_valid_q && waited < 2000) begin
       step(1);
       waited++;
     end
-    if (waited >= 2000 || !u_lockstep_axi.held_b_valid_q) begin
-      $display("tb: ERROR core 1 made no lockstep store while holding the B");
+    if (held_r_taken_owed == 0) begin
+      $display("tb: ERROR core 1 took the held R with no lockstep read owed");
       errors++;
     end else begin
-      $display("tb: core 1 stores in lockstep at cycle %0d, taking the held B", cycle);
+      $display("tb: core 1 takes the held R at cycle %0d with a lockstep read owed", cycle);
     end
-    follower_hold_b <= 1'b0;
+    follower_hold_r <= 1'b0;
     step(1000);
     quiesce();
-    if (master_writes[1] - writes_before != master_writes[0] + 1 - writes_leader_before) begin
-      $display("tb: ERROR core 1 took %0d Bs in lockstep, core 0 took %0d",
-               master_writes[1] - writes_before, master_writes[0] - writes_leader_before);
+    if (master_reads[1] - reads_before != master_reads[0] + 1 - reads_leader_before) begin
+      $display("tb: ERROR core 1 finished %0d reads in lockstep, core 0 %0d",
+               master_reads[1] - reads_before, master_reads[0] - reads_leader_before);
       errors++;
     end
   endtask
+
+  // Count a held R taken by core 1 while a lockstep read is owed to it
+  int unsigned held_r_taken_owed;
+  initial held_r_taken_owed = 0;
+  always @(posedge clk) begin
+    if (lockstep && u_lockstep_axi.held_r_valid_q && core_axi_req[1].r_ready &&
+        g_master[1].u_master.reads_owed_q > 1) begin
+      held_r_taken_owed <= held_r_taken_owed + 1;
+    end
+  end
 
   task automatic report_progress(string phase);
     $display("tb: %s done at cycle %0d, writes %0d/%0d, reads %0d/%0d, store commits %0d/%0d",
@@ -1111,6 +1152,7 @@ module srr_coreside_tb;
     leader_hold_ready   = 1'b0;
     leader_hold_b       = 1'b0;
     follower_hold_b     = 1'b0;
+    follower_hold_r     = 1'b0;
     leader_store_size   = '0;
     leader_restart      = 1'b0;
     follower_run        = 1'b0;
@@ -1302,12 +1344,12 @@ module srr_coreside_tb;
     traffic(1000, 0, seed);
     report_progress("lockstep detection");
 
-    // A B held by core 1 across each mode change
+    // A B or R held by core 1 across a mode change
     held_b_to_split();
-    held_b_to_lockstep(seed * 53);
+    held_r_to_lockstep(seed * 53);
     restart(0, seed * 59);
     traffic(500, 0, seed);
-    report_progress("B held across mode changes");
+    report_progress("responses held across mode changes");
 
     // Reset in mid-traffic, then traffic from the first cycle after reset
     $display("tb: reset under traffic");
