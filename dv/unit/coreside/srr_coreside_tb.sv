@@ -986,6 +986,7 @@ module srr_coreside_tb;
 
   // Run core 1 with one response channel held back, stop it, then let the responses go one at a
   // time until core 1 holds only the last one. In split mode core 0 stays stopped and goes idle.
+  // The block marks a beat as held one cycle after it is first shown.
   task automatic hold_last(logic write_channel, output logic held);
     int unsigned waited;
     logic        more;
@@ -1030,6 +1031,7 @@ module srr_coreside_tb;
     int unsigned waited;
     int unsigned writes_before;
     hold_last(1'b1, held);
+    step(2);
     if (!held || !u_lockstep_axi.held_b_valid_q) begin
       $display("tb: ERROR core 1 held no B at the change to split mode");
       errors++;
@@ -1071,6 +1073,7 @@ module srr_coreside_tb;
     int unsigned reads_before;
     int unsigned reads_leader_before;
     hold_last(1'b0, held);
+    step(2);
     if (!held || !u_lockstep_axi.held_r_valid_q) begin
       $display("tb: ERROR core 1 held no R at the change to lockstep mode");
       errors++;
