@@ -41,10 +41,19 @@ module srr_lockstep_axi
   srr_axi_req_t                             follower_req;
   srr_axi_rsp_t                             follower_source_rsp;
   srr_axi_rsp_t                             follower_rsp;
+  logic                                     port_source;
   logic                                     held_b_valid_q;
   srr_axi_b_t                               held_b_q;
+  logic                                     held_b_port_q;
+  logic                                     held_b_owed_q;
   logic                                     held_r_valid_q;
   srr_axi_r_t                               held_r_q;
+  logic                                     held_r_port_q;
+  logic                                     held_r_owed_q;
+  logic                                     held_b_foreign;
+  logic                                     held_r_foreign;
+  logic                                     held_b_unowed;
+  logic                                     held_r_unowed;
 
   srr_axi_req_t      [   StaggerCycles-1:0] request_delay_q;
   srr_axi_rsp_t      [   StaggerCycles-1:0] response_delay_q;
@@ -126,11 +135,11 @@ module srr_lockstep_axi
 
   // Track the transfers core 1 has been granted and is still owed responses for
   assign follower_read_request  = follower_req.ar_valid && follower_rsp.ar_ready;
-  assign follower_read_beat     = follower_rsp.r_valid && follower_req.r_ready;
+  assign follower_read_beat     = follower_rsp.r_valid && follower_req.r_ready && !held_r_unowed;
   assign follower_read_done     = follower_read_beat && follower_rsp.r.last;
   assign follower_write_request = follower_req.aw_valid && follower_rsp.aw_ready;
   assign follower_write_beat    = follower_req.w_valid && follower_rsp.w_ready;
-  assign follower_write_done    = follower_rsp.b_valid && follower_req.b_ready;
+  assign follower_write_done    = follower_rsp.b_valid && follower_req.b_ready && !held_b_unowed;
 
   srr_core_port_fifo #(
       .Depth(OwedDepth),
@@ -199,14 +208,19 @@ module srr_lockstep_axi
 
   // Route requests and responses
   assign port_enable_o = lockstep ? NumCores'(1) : '1;
+  assign port_source   = !lockstep || own_port;
 
   always_comb begin
-    port_axi_req_o[Leader]   = leader_req;
-    port_axi_req_o[Follower] = (!lockstep || own_port) ? follower_req : '0;
+    port_axi_req_o[Leader] = leader_req;
+    port_axi_req_o[Follower] = port_source ? follower_req : '0;
 
-    core_axi_rsp_o[Leader]   = port_axi_rsp_i[Leader];
+    // Keep core 1 taking a held beat from popping a beat of port 1 that it has not seen
+    port_axi_req_o[Follower].b_ready = port_source && follower_req.b_ready && !held_b_foreign;
+    port_axi_req_o[Follower].r_ready = port_source && follower_req.r_ready && !held_r_foreign;
 
-    if (!lockstep || own_port) begin
+    core_axi_rsp_o[Leader] = port_axi_rsp_i[Leader];
+
+    if (port_source) begin
       follower_source_rsp = port_axi_rsp_i[Follower];
     end else if (follower_squash) begin
       // Answer what core 1 is owed with no side effect, taking the rest of a burst's data first
@@ -267,6 +281,28 @@ module srr_lockstep_axi
       held_r_q <= follower_source_rsp.r;
     end
   end
+
+  // Mark a held beat that port 1 still presents, and one that core 1 is owed in lockstep. Either
+  // mark is lost when port 1 stops being the source or lockstep ends, because port 1 and the owed
+  // lists are flushed then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_b_port_q <= 1'b0;
+      held_b_owed_q <= 1'b0;
+      held_r_port_q <= 1'b0;
+      held_r_owed_q <= 1'b0;
+    end else begin
+      held_b_port_q <= port_source && (held_b_port_q || !held_b_valid_q);
+      held_b_owed_q <= lockstep && (held_b_owed_q || !held_b_valid_q);
+      held_r_port_q <= port_source && (held_r_port_q || !held_r_valid_q);
+      held_r_owed_q <= lockstep && (held_r_owed_q || !held_r_valid_q);
+    end
+  end
+
+  assign held_b_foreign = held_b_valid_q && !held_b_port_q;
+  assign held_r_foreign = held_r_valid_q && !held_r_port_q;
+  assign held_b_unowed = held_b_valid_q && !held_b_owed_q;
+  assign held_r_unowed = held_r_valid_q && !held_r_owed_q;
 
   // Compare core 1's request with core 0's delayed request
   assign compare_enable = lockstep && !squash_any && filled_delay_q[StaggerCycles-1];

@@ -20,5 +20,9 @@ bind srr_lockstep_axi srr_lockstep_axi_checker u_lockstep_axi_checker (
     .write_owed_full            (write_owed_full),
     .read_owed_empty            (read_owed_empty),
     .write_owed_empty           (write_owed_empty),
-    .own_port                   (own_port)
+    .own_port                   (own_port),
+    .held_b_foreign             (held_b_foreign),
+    .held_r_foreign             (held_r_foreign),
+    .held_b_unowed              (held_b_unowed),
+    .held_r_unowed              (held_r_unowed)
 );

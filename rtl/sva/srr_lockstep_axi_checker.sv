@@ -22,16 +22,24 @@ module srr_lockstep_axi_checker
     input logic                             write_owed_full,
     input logic                             read_owed_empty,
     input logic                             write_owed_empty,
-    input logic                             own_port
+    input logic                             own_port,
+    input logic                             held_b_foreign,
+    input logic                             held_r_foreign,
+    input logic                             held_b_unowed,
+    input logic                             held_r_unowed
 );
 
-  logic                            lockstep;
-  int unsigned                     writes_owed               [NumCores];
-  int unsigned                     reads_owed                [NumCores];
-  logic        [StaggerCycles-1:0] leader_b_ready_q;
-  logic        [StaggerCycles-1:0] leader_r_ready_q;
-  logic                            follower_off_path_q;
-  logic                            follower_store_expected_q;
+  logic                             lockstep;
+  int unsigned                      writes_owed               [NumCores];
+  int unsigned                      reads_owed                [NumCores];
+  logic         [StaggerCycles-1:0] leader_b_ready_q;
+  logic         [StaggerCycles-1:0] leader_r_ready_q;
+  logic         [StaggerCycles-1:0] leader_b_valid_q;
+  logic         [StaggerCycles-1:0] leader_r_valid_q;
+  srr_axi_rsp_t                     split_follower_rsp;
+  srr_axi_req_t                     split_follower_req;
+  logic                             follower_off_path_q;
+  logic                             follower_store_expected_q;
 
   assign lockstep = (cfg_mode_i == MODE_LOCKSTEP);
 
@@ -89,15 +97,23 @@ module srr_lockstep_axi_checker
     if (!rst_ni) begin
       leader_b_ready_q    <= '0;
       leader_r_ready_q    <= '0;
+      leader_b_valid_q    <= '0;
+      leader_r_valid_q    <= '0;
       follower_off_path_q <= 1'b0;
     end else begin
       leader_b_ready_q <= {leader_b_ready_q[StaggerCycles-2:0], core_axi_req_i[0].b_ready};
       leader_r_ready_q <= {leader_r_ready_q[StaggerCycles-2:0], core_axi_req_i[0].r_ready};
+      leader_b_valid_q <= {leader_b_valid_q[StaggerCycles-2:0], port_axi_rsp_i[0].b_valid};
+      leader_r_valid_q <= {leader_r_valid_q[StaggerCycles-2:0], port_axi_rsp_i[0].r_valid};
+
+      // Count a ready difference only while its mirrored beat is valid, as the request compare does
       if (!lockstep || seq_lockstep_squash_i[1]) begin
         follower_off_path_q <= 1'b0;
       end else if (filled_delay_q[StaggerCycles-1] &&
-                   (core_axi_req_i[1].b_ready != leader_b_ready_q[StaggerCycles-1] ||
-                    core_axi_req_i[1].r_ready != leader_r_ready_q[StaggerCycles-1])) begin
+                   ((leader_b_valid_q[StaggerCycles-1] &&
+                     core_axi_req_i[1].b_ready != leader_b_ready_q[StaggerCycles-1]) ||
+                    (leader_r_valid_q[StaggerCycles-1] &&
+                     core_axi_req_i[1].r_ready != leader_r_ready_q[StaggerCycles-1]))) begin
         follower_off_path_q <= 1'b1;
       end
     end
@@ -116,11 +132,14 @@ module srr_lockstep_axi_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_enable_o == (lockstep ? NumCores'(1) : '1));
 
-  function automatic srr_axi_rsp_t without_responses(srr_axi_rsp_t rsp);
+  // Leave out the response valids, and the payload of a beat core 1 holds from outside lockstep
+  function automatic srr_axi_rsp_t mirror_view(srr_axi_rsp_t rsp, logic hide_b, logic hide_r);
     srr_axi_rsp_t result;
     result = rsp;
     result.b_valid = 1'b0;
     result.r_valid = 1'b0;
+    if (hide_b) result.b = '0;
+    if (hide_r) result.r = '0;
     return result;
   endfunction
 
@@ -129,19 +148,20 @@ module srr_lockstep_axi_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] &&
       !follower_off_path_q |->
-      without_responses(
-      core_axi_rsp_o[1]
-  ) == without_responses(
-      $past(port_axi_rsp_i[0], StaggerCycles)
+      mirror_view(
+      core_axi_rsp_o[1], held_b_unowed, held_r_unowed
+  ) == mirror_view(
+      $past(port_axi_rsp_i[0], StaggerCycles), held_b_unowed, held_r_unowed
   ));
 
   assert_mirror_responses :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lockstep && !seq_lockstep_squash_i[1] && filled_delay_q[StaggerCycles-1] &&
       !follower_off_path_q |->
-      (!core_axi_rsp_o[1].b_valid || $past(
+      (!core_axi_rsp_o[1].b_valid || held_b_unowed ||
+       $past(
       port_axi_rsp_i[0].b_valid, StaggerCycles
-  )) && (!core_axi_rsp_o[1].r_valid || $past(
+  )) && (!core_axi_rsp_o[1].r_valid || held_r_unowed || $past(
       port_axi_rsp_i[0].r_valid, StaggerCycles
   )));
 
@@ -155,10 +175,41 @@ module srr_lockstep_axi_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       selftest_enable |=> !lockstep_error_valid);
 
-  // Split mode passes both cores straight through
+  // Split mode passes both cores straight through, except a beat core 1 holds from lockstep
+  always_comb begin
+    split_follower_rsp = port_axi_rsp_i[1];
+    split_follower_req = core_axi_req_i[1];
+    if (held_b_foreign) begin
+      split_follower_rsp.b_valid = 1'b1;
+      split_follower_rsp.b       = core_axi_rsp_o[1].b;
+      split_follower_req.b_ready = 1'b0;
+    end
+    if (held_r_foreign) begin
+      split_follower_rsp.r_valid = 1'b1;
+      split_follower_rsp.r       = core_axi_rsp_o[1].r;
+      split_follower_req.r_ready = 1'b0;
+    end
+  end
+
   assert_split_pass_through :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !lockstep |->
-      core_axi_rsp_o == port_axi_rsp_i && port_axi_req_o == core_axi_req_i);
+      core_axi_rsp_o[0] == port_axi_rsp_i[0] && port_axi_req_o[0] == core_axi_req_i[0] &&
+      core_axi_rsp_o[1] == split_follower_rsp && port_axi_req_o[1] == split_follower_req);
+
+  // A held beat from lockstep is kept in split mode until core 1 takes it
+  assert_split_held_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lockstep && held_b_foreign && !core_axi_req_i[1].b_ready |=>
+      core_axi_rsp_o[1].b_valid && $stable(
+      core_axi_rsp_o[1].b
+  ));
+
+  assert_split_held_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lockstep && held_r_foreign && !core_axi_req_i[1].r_ready |=>
+      core_axi_rsp_o[1].r_valid && $stable(
+      core_axi_rsp_o[1].r
+  ));
 
   // Owed-response tracking never overflows
   assert_read_owed_room :
