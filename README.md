@@ -547,6 +547,7 @@ as KNOWN without failing.
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
 | Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores and the ERR_COUNT event came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
+| A response held by core 1 across a switch to lockstep | limit | A B or R that core 1 still holds back (BREADY or RREADY low) when a mode change to lockstep takes effect stays shown until core 1 takes it, and it is not counted as a response core 1 is owed. Core 0 has no such beat, so when core 0 takes its next beat on that channel, core 1 takes the held one in its place two cycles later and never sees the mirrored beat. The two cores then no longer see the same inputs, which the request compare reports as an AXI mismatch. Only a core that keeps a ready low through the whole drain handshake meets this. `make unit-coreside` covers the held beat across both mode changes, with an R for the switch to lockstep taken while core 1's first lockstep read is owed |
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only, and `make gl-program` on the netlist of an earlier RTL, before the in-flight table change, the held beats toward core 1, the clipped watermark and the ERR_COUNT event. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
