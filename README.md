@@ -356,16 +356,12 @@ the same cycle as the tag checks. All three meet the clock with more slack than 
 | `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.468 ns |
 | `tag_check_inflight` | A tag field flop, its tag check, the tag error reduction and the intake pick and accept of the journal into a flop of the in-flight store table (`valid_q`) | +4.644 ns |
 
-A layout of `srr_journal` at `JournalDepth=32` gave a worst setup slack of -0.05 ns after global
-routing on the last group, ending at the in-flight table's data flops. The table now writes the
-picked request, its age and its merge state into its lowest free entry in every cycle, and only
-the valid bit waits for the accept. An entry's fields are read only while it is valid, and
-`a_base_entry_valid` in `srr_journal_checker` checks this for the read by index. In `make synth`
-the group went from +3.455 ns (ending at `word_addr_q`) to +4.598 ns, and the path into the data
-flops from +3.573 ns to +4.920 ns. The journal has not been laid out again since. A query of the
-same netlist from every tag flop finds its worst path into the load lookup that the journal hands
-to forwarding (+2.72 ns), through the pick, the in-flight compare of the picked word and the base
-data select.
+The in-flight table writes the picked request, its age and its merge state into its lowest free
+entry in every cycle, and only the valid bit waits for the accept. An entry's fields are read
+only while it is valid, and `a_base_entry_valid` in `srr_journal_checker` checks this for the
+read by index. The last group is still the journal's worst path in layout: -0.13 ns after global
+routing at `JournalDepth=32` (see "Layout by unit"), into the in-flight compare of the picked
+word.
 
 These changes removed logic that carried no function. No feature or check was dropped.
 
@@ -448,43 +444,50 @@ in a layout of the whole design, which has not been run. The resizer may add hol
 60% of the instances instead of 20% (`syn/hold_buffers.tcl`), because a small unit that registers
 its inputs directly needs about one hold buffer per input bit.
 
-The table gives the units that were laid out from this commit, each with
-`make -C syn pnr-<module> NPROC=2` on a shared 8-core machine and then `syn/pnr_report.sh`. The
-slack figures are the worst of the unit at each corner after the final report's extraction. Hold
-is repaired with a margin of 0.2 ns (`HOLD_SLACK_MARGIN`).
+The table gives the units that have been laid out to the end, each with
+`make -C syn pnr-<module> NPROC=2` (4 for the journal) on a shared 8-core machine and then
+`syn/pnr_report.sh`, and the commit whose RTL it was run from. The slack figures are the worst of
+the unit at each corner after the final report's extraction. Hold is repaired with a margin of
+0.2 ns (`HOLD_SLACK_MARGIN`). The rows are filled with the platform's fill and decap cells
+(`FILL_CELLS` left at the platform's setting). The kit's KLayout DRC (`run_drc.py` with
+`--disable_extra_rules --no_density`) found no violation in the GDS of `srr_mem_port` and of
+`srr_lockstep_axi` from commit 127a9ad, rule M1.b included. It is not part of `make pnr`.
 
-| Unit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `srr_mem_port` | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
+| Unit | RTL of commit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `srr_mem_port` | 4aee7d9 | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
+| `srr_lockstep_axi` | 127a9ad | 5,587 | 96,757 | 6,406 | 0 | 0 | +0.494 | +0.315 | +2.536 | +0.153 | yes |
+| `srr_sequencer` | 0db9c91 | 7,200 | 81,755 | 7,852 | 0 | 0 | -0.750 | +0.478 | +2.019 | +0.178 | no |
 
-Cells include the hold buffers and any macros, and leave out fill cells. The other units did not
-finish. What each reached is listed below and in the known issues.
+Cells include the hold buffers and any macros, and leave out fill cells. The RTL of
+`srr_mem_port` and `srr_sequencer` has not changed since the commits given. `srr_lockstep_axi`
+changed after 127a9ad (the marks of a held beat, two flops a channel and an AND gate on the ready
+toward port 1 and on the owed-list pop), and its layout from the present RTL has not finished.
 
-- `srr_journal`, first floorplan (die 1,300 by 1,000 um, pins on every edge): after clock tree
-  synthesis the worst setup slack was +0.01 ns and hold was repaired. Global routing then failed
-  with congestion (GRT-0116, total overflow 4,047, of which 2,331 on Metal2). Of the 2,029
-  congested regions, 2,026 lay between the upper macro and the top edge, and 2,015 held
-  `journal_tags_o` nets.
-- `srr_journal`, second floorplan (as in `syn/config.mk` now): global routing finished with no
-  overflow, with a worst setup slack of -0.05 ns (global-route parasitics) from a tag flop
-  through its check encoder and the tag error reduction into the in-flight table. That path has
-  since been shortened by 1.1 ns in `make synth`, and the layout has not been run again to the
-  same step. A later run was stopped in global placement.
-- `srr_sequencer`, at 25% utilization: after global routing the worst setup slack was -1.39 ns
-  (total -7.94 ns), from `commit_seq_error_i` through the error merge into `seq_apb_events_o`,
-  a path that the resizer had lengthened with a chain of about 30 single buffers. The first
-  detailed routing iteration left 5,112 violations, and the run was stopped in the second.
-- `srr_forward`, at 25% utilization (at 45% its 2,544 pins did not fit on the die): after global
-  routing the worst setup slack was -2.25 ns (total -47.76 ns). The worst path runs from
-  `journal_rings_i` to `forward_port_device_addr_o` without a flop, so under the port budgets it
-  gets 40% of the period. In the whole design `journal_rings_i` comes from flops of the journal.
-  The run was stopped after global routing.
-- `srr_checkpoint`: after clock tree synthesis the worst setup slack was +0.77 ns with no
-  failing endpoint. The run was stopped in global routing.
-- `srr_lockstep_axi`: clock tree synthesis first stopped at the resizer's limit of 20% hold
-  buffers, with 835 inserted. `syn/hold_buffers.tcl` raises the limit, and the unit has not been
-  run again since.
-- `srr_drain`, `srr_core_port`, `srr_commit_if` and `srr_apb_regs` have not been laid out.
+The worst setup path of `srr_sequencer` (total -2.75 ns) runs from `cfg_i` (CTRL.MODE) through
+the error merge and the context logic to `seq_checkpoint_vp_o` with no flop inside the unit, so
+under the port budgets it gets 40% of the period. Its worst path between flops has +4.58 ns. In
+the whole design the mode comes from a flop of the register block and the VP goes into the
+checkpoint, so the path is one of those listed under "Timing across unit boundaries" in the known
+issues.
+
+The other units did not finish. What each reached is listed below and in the known issues.
+
+- `srr_journal`, from commit 6268d03: after clock tree synthesis the worst setup slack was
+  -0.08 ns, and after global routing -0.13 ns, from a tag flop through its check encoder, the tag
+  error reduction and the intake pick into the in-flight table's compare (`match_q`). The first
+  detailed routing iteration left 60,085 violations after about an hour, and the run was still
+  routing when these figures were taken.
+- `srr_apb_regs`, from commit 0db9c91: the first detailed routing iteration left 16,918
+  violations, and the run was still routing when these figures were taken.
+- `srr_forward`, at 25% utilization (at 45% its 2,544 pins did not fit on the die), from an
+  earlier RTL: after global routing the worst setup slack was -2.25 ns (total -47.76 ns). The
+  worst path runs from `journal_rings_i` to `forward_port_device_addr_o` without a flop, so under
+  the port budgets it gets 40% of the period. In the whole design `journal_rings_i` comes from
+  flops of the journal. The run was stopped after global routing.
+- `srr_checkpoint`, from an earlier RTL: after clock tree synthesis the worst setup slack was
+  +0.77 ns with no failing endpoint. The run was stopped in global routing.
+- `srr_drain`, `srr_core_port` and `srr_commit_if` have not been laid out.
 
 The runs above were stopped to free the shared machine for simulation, each after one to two
 hours of wall time on 2 threads beside about 20 other processes.
@@ -551,8 +554,8 @@ as KNOWN without failing.
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only, and `make gl-program` on the netlist of an earlier RTL, before the in-flight table change, the held beats toward core 1, the clipped watermark and the ERR_COUNT event. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Only `srr_mem_port` has been laid out to the end, and it meets every check. Of the others, none finished detailed routing. The best figures are -0.05 ns of setup slack after global routing of the journal, -1.39 ns of `srr_sequencer` with 5,112 violations after the first detailed routing iteration, -2.25 ns of `srr_forward` on a path through the unit from port to port, and +0.77 ns of `srr_checkpoint` after clock tree synthesis. Four units have not been laid out. The block is therefore not released |
-| Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, and the sequencer still left 5,112. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port` and `srr_lockstep_axi` (the latter from the RTL before the marks of a held beat) meet every check. `srr_sequencer` is routed with no violation and fails setup by 0.75 ns on a path through the unit from port to port. The journal (-0.13 ns after global routing, 60,085 violations after the first detailed routing iteration) and `srr_apb_regs` had not finished routing, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Three units have not been laid out. The block is therefore not released |
+| Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer and `srr_lockstep_axi` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` in an earlier run. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The targets measured under load (see "CI time") take about 160 CPU minutes, so 2 cores need at least 80 minutes of wall time. The whole `.ci/run` on an idle 8-core machine took 198 CPU minutes, which on 2 cores comes to about 100 minutes, close to the 120-minute limit. The top-level runs take most of it |
