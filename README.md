@@ -525,9 +525,10 @@ flop of the netlist from a random value, passed with the same figures.
 
 The block is not released. A release needs `make pnr` to finish with every net routed, no router
 DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
-no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port` meets
-this (see "Layout by unit"). `make synth`, `make gl-reset` and `make gl-program` pass (see
-"Measured results" and "Gate-level checks").
+no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port` and
+`srr_lockstep_axi` from an earlier RTL meet this (see "Layout by unit"). `make synth` and
+`make gl-reset` pass on the design as it stands, and `make gl-program` on the netlist of an
+earlier RTL (see "Measured results" and "Gate-level checks").
 
 ## Known issues
 
