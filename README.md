@@ -89,11 +89,13 @@ it has none), so the runs differ from one another but every CI run repeats them 
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
-`.ci/run` passed on a clean clone of commit dfdd27f with an empty `HOME`: lint and elaboration
-clean, the ten unit testbenches passing, all 67 top-level runs passing with no known failure, the
-ten proofs passing and every cover of their five cover tasks reached, the coverage above its
-targets, and all 30 mutant rows killed. It took 27 minutes 54 seconds of wall time and 198
-minutes of CPU time (192 user, 5 system) on an otherwise idle 8-core machine.
+`.ci/run` passed on a clean clone of commit 5f25d49 with an empty `HOME`: lint and elaboration
+clean, the ten unit testbenches passing (the journal and tag self-test benches at both depths),
+all 74 top-level runs passing with no known failure, the ten proofs passing and every cover of
+their five cover tasks reached, the coverage above its targets, and all 30 mutant rows killed.
+It took 31 minutes 19 seconds of wall time and 111 minutes of CPU time (107 user, 4 system) on
+an 8-core machine that was running three layouts beside it (load average 12 to 16). Later
+commits change only the README.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -128,7 +130,8 @@ process takes more CPU time than on an idle machine, and repeated runs differ by
 
 | Work | CPU time | Measured by |
 |---|---:|---|
-| Whole `.ci/run`, idle 8-core machine | 147 min, 24 min 11 s wall | `time .ci/run` on a clean clone with an empty `HOME`, before the present build flags of the unit and top-level benches |
+| Whole `.ci/run`, 8-core machine running three layouts | 111 min, 31 min 19 s wall | `time .ci/run` on a clean clone of 5f25d49 with an empty `HOME` |
+| Top-level runs, all 74, in that `.ci/run` | 55 min | the times `make top-test` printed |
 | Lint | 0.8 min | `make lint` under `/usr/bin/time`, earlier measurement |
 | Elaboration at both sizes | 0.3 min | `make elab` under `/usr/bin/time`, earlier measurement |
 | Ten unit testbenches, build and run | 10.8 min | `make unit-<name>` under `/usr/bin/time`, one unit at a time |
@@ -148,9 +151,9 @@ checks for a force on every read of such a signal. Compiling the fast code of th
 instead of `-Os` shortened its C++ build to 11.8 CPU minutes, but `matmul_lockstep` then took
 51 s instead of 37 s, so the bench stays at `-Os`.
 
-No whole `.ci/run` has been timed on 2 cores, or on any machine since the build flags of the
-unit and top-level benches changed. The targets above add up to about 160 CPU minutes. The
-coverage merge has not been timed.
+No whole `.ci/run` has been timed on 2 cores. The other rows were measured one target at a time
+before the random initial state and the journal bench at depth 32 came in, and add up to about
+160 CPU minutes. The coverage merge has not been timed.
 
 ## Proofs
 
@@ -304,7 +307,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end and passing their own outcome checks: 7,746 corrected, 5,570 rolled back, 6,684 escalated, 0 masked, 0 missed, and 6,594 more upsets dead and not counted. Run on the RTL of commit 5a6331b, before the in-flight table change and the fix of R30 | yes | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | 61 min wall on 8 cores shared with a `.ci/run` and other builds | | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
-| RTL line and branch coverage over the top-level runs | 90% each | 97.7% of lines (2,744 of 2,809), 96.3% of branches (1,929 of 2,003); the five cover points are hit 9 to 7,620 times | yes | `make coverage` |
+| RTL line and branch coverage over the top-level runs | 90% each | 98.5% of lines (2,838 of 2,882), 97.4% of branches (1,977 of 2,030); the five cover points are hit 14 to 8,567 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,788 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 22,518 | no | `make synth` |
@@ -456,13 +459,12 @@ the unit at each corner after the final report's extraction. Hold is repaired wi
 | Unit | RTL of commit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | `srr_mem_port` | 4aee7d9 | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
-| `srr_lockstep_axi` | 127a9ad | 5,587 | 96,757 | 6,406 | 0 | 0 | +0.494 | +0.315 | +2.536 | +0.153 | yes |
+| `srr_lockstep_axi` | 5f25d49 | 5,657 | 97,295 | 6,476 | 0 | 0 | +0.576 | +0.321 | +2.580 | +0.163 | yes |
 | `srr_sequencer` | 0db9c91 | 7,200 | 81,755 | 7,852 | 0 | 0 | -0.750 | +0.478 | +2.019 | +0.178 | no |
 
-Cells include the hold buffers and any macros, and leave out fill cells. The RTL of
-`srr_mem_port` and `srr_sequencer` has not changed since the commits given. `srr_lockstep_axi`
-changed after 127a9ad (the marks of a held beat, two flops a channel and an AND gate on the ready
-toward port 1 and on the owed-list pop), and its layout from the present RTL has not finished.
+Cells include the hold buffers and any macros, and leave out fill cells. The RTL of every unit
+in the table is that of the present design. A layout of `srr_lockstep_axi` from 127a9ad, before
+the marks of a held beat, also met every check (+0.494 ns of setup slack at the slow corner).
 
 The worst setup path of `srr_sequencer` (total -2.75 ns) runs from `cfg_i` (CTRL.MODE) through
 the error merge and the context logic to `seq_checkpoint_vp_o` with no flop inside the unit, so
@@ -526,7 +528,7 @@ flop of the netlist from a random value, passed with the same figures.
 The block is not released. A release needs `make pnr` to finish with every net routed, no router
 DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
 no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port` and
-`srr_lockstep_axi` from an earlier RTL meet this (see "Layout by unit"). `make synth` and
+`srr_lockstep_axi` meet this (see "Layout by unit"). `make synth` and
 `make gl-reset` pass on the design as it stands, and `make gl-program` on the netlist of an
 earlier RTL (see "Measured results" and "Gate-level checks").
 
@@ -555,11 +557,11 @@ as KNOWN without failing.
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only, and `make gl-program` on the netlist of an earlier RTL, before the in-flight table change, the held beats toward core 1, the clipped watermark and the ERR_COUNT event. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port` and `srr_lockstep_axi` (the latter from the RTL before the marks of a held beat) meet every check. `srr_sequencer` is routed with no violation and fails setup by 0.75 ns on a path through the unit from port to port. The journal (-0.13 ns after global routing, 60,085 violations after the first detailed routing iteration) and `srr_apb_regs` had not finished routing, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Three units have not been laid out. The block is therefore not released |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` is routed with no violation and fails setup by 0.75 ns on a path through the unit from port to port. The journal (-0.13 ns after global routing, 60,085 violations after the first detailed routing iteration) and `srr_apb_regs` had not finished routing, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Three units have not been laid out. The block is therefore not released |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer and `srr_lockstep_axi` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` in an earlier run. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
-| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The targets measured under load (see "CI time") take about 160 CPU minutes, so 2 cores need at least 80 minutes of wall time. The whole `.ci/run` on an idle 8-core machine took 198 CPU minutes, which on 2 cores comes to about 100 minutes, close to the 120-minute limit. The top-level runs take most of it |
+| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The last whole `.ci/run` took 111 CPU minutes (see "CI time"), so 2 cores need at least 56 minutes of wall time. An earlier `.ci/run` took 198 CPU minutes, which on 2 cores comes to about 100 minutes, under the 120-minute limit with little margin. The top-level runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
