@@ -40,6 +40,11 @@ export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
 
+# Fill the rows with fill cells alone. The platform adds sg13g2_decap_4 and sg13g2_decap_8, but a
+# decap_4 abutting an and2_1 broke rule M1.b of the kit's KLayout DRC twice in a layout of
+# srr_lockstep_axi, a rule the router does not check.
+export FILL_CELLS        = sg13g2_fill_1 sg13g2_fill_2
+
 # Power grid with the macro supplies, the hold buffer limit, and the summary read by
 # pnr_report.sh
 export PDN_TCL               = $(SRR_ROOT)/syn/pdn.tcl
