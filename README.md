@@ -451,10 +451,13 @@ The table gives the units that have been laid out to the end, each with
 `make -C syn pnr-<module> NPROC=2` (4 for the journal) on a shared 8-core machine and then
 `syn/pnr_report.sh`, and the commit whose RTL it was run from. The slack figures are the worst of
 the unit at each corner after the final report's extraction. Hold is repaired with a margin of
-0.2 ns (`HOLD_SLACK_MARGIN`). The rows are filled with the platform's fill and decap cells
-(`FILL_CELLS` left at the platform's setting). The kit's KLayout DRC (`run_drc.py` with
-`--disable_extra_rules --no_density`) found no violation in the GDS of `srr_mem_port` and of
-`srr_lockstep_axi` from commit 127a9ad, rule M1.b included. It is not part of `make pnr`.
+0.2 ns (`HOLD_SLACK_MARGIN`). The rows are filled with fill cells alone (`FILL_CELLS` in
+`syn/config.mk`). With the platform's decap cells added, the kit's KLayout DRC (`run_drc.py` with
+`--disable_extra_rules --no_density`) found no violation in `srr_mem_port` and in
+`srr_lockstep_axi` from 127a9ad, but two violations of rule M1.b in `srr_lockstep_axi` from
+5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. The KLayout DRC is not part of
+`make pnr`. The layout of `srr_sequencer` in the table was filled with decap cells as well. The
+fill step comes after routing and changes neither the routing nor the timing.
 
 | Unit | RTL of commit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
