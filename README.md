@@ -455,8 +455,9 @@ the unit at each corner after the final report's extraction. Hold is repaired wi
 `syn/config.mk`). With the platform's decap cells added, the kit's KLayout DRC (`run_drc.py` with
 `--disable_extra_rules --no_density`) found no violation in `srr_mem_port` and in
 `srr_lockstep_axi` from 127a9ad, but two violations of rule M1.b in `srr_lockstep_axi` from
-5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. The KLayout DRC is not part of
-`make pnr`. The layout of `srr_sequencer` in the table was filled with decap cells as well. The
+5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. Filled again from its routed
+database with fill cells alone, that layout has no KLayout DRC violation and the figures in the
+table. The KLayout DRC is not part of `make pnr`. The layout of `srr_sequencer` in the table was filled with decap cells as well. The
 fill step comes after routing and changes neither the routing nor the timing.
 
 | Unit | RTL of commit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
