@@ -95,7 +95,7 @@ all 74 top-level runs passing with no known failure, the ten proofs passing and 
 their five cover tasks reached, the coverage above its targets, and all 30 mutant rows killed.
 It took 31 minutes 19 seconds of wall time and 111 minutes of CPU time (107 user, 4 system) on
 an 8-core machine that was running three layouts beside it (load average 12 to 16). Later
-commits change only the README.
+commits change only the README and the fill cells in `syn/config.mk`, which CI does not use.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
