@@ -487,8 +487,9 @@ The other units did not finish. What each reached is listed below and in the kno
 - `srr_journal`, from commit 6268d03: after clock tree synthesis the worst setup slack was
   -0.08 ns, and after global routing -0.13 ns, from a tag flop through its check encoder, the tag
   error reduction and the intake pick into the in-flight table's compare (`match_q`). Detailed
-  routing left 60,085 violations after its first iteration and 273 after its eighth, and the run
-  was still routing when these figures were taken.
+  routing left 60,085 violations after its first iteration and none after its fifteenth. The
+  router then found 111 antenna violations, and the run was still routing their repair when these
+  figures were taken, so the journal has no final timing report.
 - `srr_forward`, at 25% utilization (at 45% its 2,544 pins did not fit on the die), from an
   earlier RTL: after global routing the worst setup slack was -2.25 ns (total -47.76 ns). The
   worst path runs from `journal_rings_i` to `forward_port_device_addr_o` without a flop, so under
@@ -564,7 +565,7 @@ as KNOWN without failing.
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only, and `make gl-program` on the netlist of an earlier RTL, before the in-flight table change, the held beats toward core 1, the clipped watermark and the ERR_COUNT event. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` and `srr_apb_regs` are routed with no violation and fail setup by 0.75 ns on a path through the unit from port to port and by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, 273 violations after its eighth detailed routing iteration) had not finished routing, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Three units have not been laid out. The block is therefore not released |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` and `srr_apb_regs` are routed with no violation and fail setup by 0.75 ns on a path through the unit from port to port and by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, no router violation after fifteen detailed routing iterations, then 111 antenna violations in repair) had not finished, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Three units have not been laid out. The block is therefore not released |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer and `srr_lockstep_axi` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` in an earlier run. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
