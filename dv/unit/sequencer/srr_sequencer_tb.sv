@@ -522,6 +522,17 @@ module srr_sequencer_tb;
     check(status[3], "status shows started");
   endtask
 
+  // Reset, start the cores and let the chosen contexts commit for a few cycles
+  task automatic begin_running_case(input string what, input bit split,
+                                    input logic [NumCores-1:0] enable, input int settle);
+    $display("test: %s", what);
+    reset_block();
+    start_cores(split);
+    @(negedge clk);
+    commit_enable = enable;
+    wait_cycles(settle);
+  endtask
+
   // Register map: reset values and access rules
   task automatic test_registers();
     logic [31:0] data;
@@ -1082,12 +1093,7 @@ module srr_sequencer_tb;
         split ? "split" : "lockstep",
         offset
     );
-    $display("test: %s", what);
-    reset_block();
-    start_cores(split);
-    @(negedge clk);
-    commit_enable = 2'b11;
-    wait_cycles(4);
+    begin_running_case(what, split, 2'b11, 4);
 
     // Flag the rollback, then a second report inside its abort
     flag_error(0, first_cause, 1'b0, 1'b0);
@@ -1136,12 +1142,7 @@ module srr_sequencer_tb;
     string what;
 
     what = "log order, lockstep, corrected report and SYSTEM record during the abort";
-    $display("test: %s", what);
-    reset_block();
-    start_cores(1'b0);
-    @(negedge clk);
-    commit_enable = 2'b11;
-    wait_cycles(5);
+    begin_running_case(what, 1'b0, 2'b11, 5);
 
     // Flag the parity error, the corrected drain error and the SYSTEM record one cycle apart
     flag_error(0, ERR_PARITY, 1'b0, 1'b0);
@@ -1203,12 +1204,7 @@ module srr_sequencer_tb;
     string what;
     what = $sformatf("error count, split, parity of core 1 %0d cycles after core 0's, in its abort",
                      offset);
-    $display("test: %s", what);
-    reset_block();
-    start_cores(1'b1);
-    @(negedge clk);
-    commit_enable = 2'b11;
-    wait_cycles(4);
+    begin_running_case(what, 1'b1, 2'b11, 4);
 
     // Flag core 0's error, then core 1's inside the abort of context 0
     @(negedge clk);
@@ -1243,12 +1239,7 @@ module srr_sequencer_tb;
     other = 1 - abort_context;
     what = $sformatf("error count, split, SLVERR of context %0d while context %0d aborts", other,
                      abort_context);
-    $display("test: %s", what);
-    reset_block();
-    start_cores(1'b1);
-    @(negedge clk);
-    commit_enable = 2'b11;
-    wait_cycles(4);
+    begin_running_case(what, 1'b1, 2'b11, 4);
 
     // Flag the rollback, then the drain response in the first cycle of its abort
     @(negedge clk);
@@ -1288,12 +1279,7 @@ module srr_sequencer_tb;
         split ? "split" : "lockstep",
         offset
     );
-    $display("test: %s", what);
-    reset_block();
-    start_cores(split);
-    @(negedge clk);
-    commit_enable = split ? 2'b01 : 2'b11;
-    wait_cycles(4);
+    begin_running_case(what, split, split ? 2'b01 : 2'b11, 4);
     discards = discard_total[0];
 
     // Flag both errors, the second inside the abort
@@ -1350,12 +1336,7 @@ module srr_sequencer_tb;
     logic [31:0] info;
     string what;
     what = "error count, lockstep, rollback error counted before its abort ends";
-    $display("test: %s", what);
-    reset_block();
-    start_cores(1'b0);
-    @(negedge clk);
-    commit_enable = 2'b11;
-    wait_cycles(4);
+    begin_running_case(what, 1'b0, 2'b11, 4);
 
     // Flag the error and read the count and the log inside the abort
     @(negedge clk);
