@@ -777,6 +777,15 @@ COMMAND.DRAIN halts the cores of each context of the mode. Once they have been h
 cycles the context takes its VP, waits until its journal is empty and the drain has no write of
 the ring outstanding, and reports DRAINED.
 
+While it waits, the context holds ``abort`` and the port squash of its cores, as in the abort of
+a rollback, so each core takes the responses it is still owed and core 1 in lockstep is answered
+from its owed lists. The context leaves the wait only once every core port reports
+``port_seq_answered_o`` (no B or R queued, presented or burst beat pending) and, for core 1, the
+lockstep unit reports ``lockstep_seq_answered_o`` (owed lists empty, no held beat). The mode
+therefore changes with nothing owed to either core. This matters because a mode change flushes
+core 1's owed lists and the queues of a port that it disables, and because a beat held from split
+mode cannot be mirrored to core 1 in lockstep.
+
 The journal reports a ring empty (``journal_seq_empty_o``) when its claim count is zero, its
 in-flight table holds no store of the ring, no validate of the ring is pending and its match
 stage holds no request of the ring. The claim count takes a store from its reservation at the

@@ -230,8 +230,9 @@ Once core 1's BREADY or RREADY differs from core 0's, which is an AXI mismatch, 
 1 has been shown stays until core 1 takes it, even where the mirror no longer shows it.
 
 The mirror does not hold while the context recovers or does not run. During a rollback, in the
-cycles given in `Recovery`_, and while the context is halted, drained or escalated, each port
-answers its own core.
+cycles given in `Recovery`_, and while the context is halted, waits for its drain, is drained or
+is escalated, each port answers its own core, core 1's port after core 1 has taken the responses
+it is owed.
 
 Order between the cores
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -696,9 +697,13 @@ Drain handshake and mode change
 You change the mode, the interval and the device regions through the drain handshake:
 
 1. Write COMMAND.DRAIN. Every context of the mode raises halt toward its cores. When its cores are
-   halted, the context takes a VP (trigger drain), and the journal drains.
-2. When the journal of every context of the mode is empty (see `Device loads`_) and every B
-   response has arrived, STATUS.DRAINED rises and the DRAINED interrupt status is set.
+   halted, the context takes a VP (trigger drain), and the journal drains. From the drain VP on,
+   the context also raises ``abort`` toward its cores, and their ports answer as during a
+   rollback (see `Recovery`_), so the cores take and discard every B and R they are still owed.
+2. STATUS.DRAINED rises and the DRAINED interrupt status is set when, for every context of the
+   mode, the journal is empty (see `Device loads`_), memory has returned the B response of every
+   drain write, and no core port owes its core a B or R (presented, held or queued, core 1's
+   owed responses of lockstep included). ``abort`` then falls, and ``halt`` stays high.
 3. While STATUS.DRAINED is 1 the configuration window is open. Write CTRL, INTERVAL and the
    regions as needed. Writes to them at any other time get PSLVERR.
 4. Write COMMAND.RESUME. The block restores every core of the mode now in CTRL.MODE from its
@@ -708,7 +713,9 @@ You change the mode, the interval and the device regions through the drain hands
 An error flagged while a context halts for the handshake, before its drain VP, rolls back as
 usual, and the handshake goes on after the restart. From its drain VP on, the context waits for
 its drain and no longer runs (see `Requests while a context does not run`_). While drained, both
-contexts are halted and their ports answer as described there.
+contexts are halted and their ports answer as described there. Because every response is taken
+before the configuration window opens, a mode change finds no response owed to either core, and
+the cores see the new mode's routing from their restart on.
 
 Restore port
 ------------
@@ -757,7 +764,8 @@ The core must meet these bounds, which the recovery time depends on:
 * A halted core writes each beat's two registers (index 0 writes the PC) and ignores writes to x0.
 * On ``restart`` the core leaves the halted state and runs from ``restart_pc`` in the next cycle.
 * The core accepts (BREADY and RREADY high) and discards every response owed to it for requests it
-  issued before an abort.
+  issued before an abort. It does so while it is halted and does not wait for its restart, because
+  the block restarts it only after those responses have been taken in a drain handshake.
 * At reset the core waits halted until its first restart.
 
 Behavior of the block

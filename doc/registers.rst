@@ -158,7 +158,8 @@ outstanding from the DRAIN write until the RESUME write.
 START loads every core of the mode with zeros in x1 to x31 and its boot address as PC, writes
 the same state into the checkpoint and lets the cores run. In lockstep both cores start at
 BOOT_ADDR0. DRAIN makes every context of the mode take a VP, halts its cores, and waits until
-the journal is empty and every drain write has its B response. STATUS.DRAINED then rises.
+the journal is empty, every drain write has its B response and the cores have taken every
+response their ports owe them. STATUS.DRAINED then rises.
 RESUME restores every core from its checkpoint in the mode that CTRL.MODE now holds and
 restarts it. Entering lockstep restores both cores from the checkpoint of core 0. FORCE_VP
 raises the force trigger of every context of the mode. The trigger stays pending until that

@@ -36,6 +36,7 @@ module srr_core_port
     input  srr_load_rsp_t     forward_port_device_fill_rsp_i,
     input  logic              forward_port_device_live_i,
     output logic              port_seq_queue_empty_o,
+    output logic              port_seq_answered_o,
     output logic              port_seq_device_load_o,
     output logic              port_seq_device_store_o,
     output srr_error_t        port_seq_replay_error_o,
@@ -557,6 +558,8 @@ module srr_core_port
   assign port_commit_store_valid_o = store_record_valid_q && !squash;
   assign port_commit_store_o = store_record_q;
   assign port_seq_queue_empty_o = (queued_stores_q == '0);
+  assign port_seq_answered_o = write_response_empty && read_order_empty && !read_valid_q &&
+      !write_burst_active_q;
   // Raise the device trigger for a held entry only once the VP can release it, since the VP of
   // the trigger is the only one a stalled core is sure to get
   assign port_seq_device_load_o = head_device_load && !replay_claim &&

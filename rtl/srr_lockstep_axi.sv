@@ -20,6 +20,7 @@ module srr_lockstep_axi
     output logic              [NumCores-1:0] lockstep_port_device_checked_o,
     input  logic              [NumCores-1:0] seq_lockstep_squash_i,
     output srr_error_t                       lockstep_seq_error_o,
+    output logic                             lockstep_seq_answered_o,
     input  srr_st_request_t                  apb_lockstep_selftest_i,
     output logic                             lockstep_apb_st_mismatch_o
 );
@@ -298,6 +299,10 @@ module srr_lockstep_axi
       held_r_owed_q <= lockstep && (held_r_owed_q || !held_r_valid_q);
     end
   end
+
+  // Report core 1 paid off, so that a mode change cannot drop what it is owed
+  assign lockstep_seq_answered_o = read_owed_empty && write_owed_empty &&
+      write_beats_left_q == '0 && !held_b_valid_q && !held_r_valid_q;
 
   assign held_b_foreign = held_b_valid_q && !held_b_port_q;
   assign held_r_foreign = held_r_valid_q && !held_r_port_q;

@@ -10,6 +10,7 @@ module srr_sequencer
     input  srr_commit_t     [   NumCores-1:0] commit_aligned_i,
     input  logic            [NumContexts-1:0] commit_seq_pending_empty_i,
     input  logic            [   NumCores-1:0] port_seq_queue_empty_i,
+    input  logic            [   NumCores-1:0] port_seq_answered_i,
     input  logic            [   NumCores-1:0] port_seq_device_load_i,
     input  logic            [   NumCores-1:0] port_seq_device_store_i,
     input  srr_error_t      [   NumCores-1:0] port_seq_replay_error_i,
@@ -74,6 +75,7 @@ module srr_sequencer
   srr_commit_t      [  NumContexts-1:0]                 context_commit;
   logic             [  NumContexts-1:0]                 context_queue_ready;
   logic             [  NumContexts-1:0]                 context_cores_halted;
+  logic             [  NumContexts-1:0]                 context_answered;
   logic             [  NumContexts-1:0]                 context_device_load;
   logic             [  NumContexts-1:0]                 context_device_store;
   logic             [  NumContexts-1:0]                 context_decode_busy;
@@ -108,6 +110,7 @@ module srr_sequencer
   logic             [  NumContexts-1:0]                 halt_next;
   logic             [  NumContexts-1:0]                 squash_start;
   logic             [  NumContexts-1:0]                 squash_next;
+  logic             [  NumContexts-1:0]                 drain_wait_next;
   logic             [  NumContexts-1:0]                 hold_writes_next;
   logic             [  NumContexts-1:0]                 device_go_next;
   logic             [  NumContexts-1:0]                 drained;
@@ -154,12 +157,14 @@ module srr_sequencer
       context_commit[ctx].valid = commit_aligned_i[ctx].valid && active[ctx];
       context_queue_ready[ctx] = 1'b1;
       context_cores_halted[ctx] = 1'b1;
+      context_answered[ctx] = 1'b1;
       context_device_load[ctx] = 1'b0;
       context_device_store[ctx] = 1'b0;
       for (int unsigned core = 0; core < NumCores; core++) begin
         if (lockstep ? ctx == 0 : ctx == core) begin
           context_queue_ready[ctx] &= port_seq_queue_empty_i[core] || port_seq_device_load_i[core];
           context_cores_halted[ctx] &= core_halted_i[core];
+          context_answered[ctx] &= port_seq_answered_i[core];
           context_device_load[ctx] |= port_seq_device_load_i[core];
           context_device_store[ctx] |= port_seq_device_store_i[core];
         end
@@ -257,6 +262,7 @@ module srr_sequencer
         .journal_empty_i          (journal_seq_empty_i[ctx]),
         .drain_idle_i             (drain_seq_idle_i[ctx]),
         .cores_halted_i           (context_cores_halted[ctx]),
+        .answered_i               (context_answered[ctx]),
         .restore_done_i           (checkpoint_seq_restore_done_i[ctx]),
         .restart_i                (context_restart[ctx]),
         .error_i                  (error_any[ctx]),
@@ -277,6 +283,7 @@ module srr_sequencer
         .halt_next_o              (halt_next[ctx]),
         .squash_start_o           (squash_start[ctx]),
         .squash_next_o            (squash_next[ctx]),
+        .drain_wait_next_o        (drain_wait_next[ctx]),
         .commit_squash_o          (seq_commit_squash_o[ctx]),
         .hold_writes_next_o       (hold_writes_next[ctx]),
         .device_go_next_o         (device_go_next[ctx]),
@@ -350,12 +357,13 @@ module srr_sequencer
     end
   end
 
-  // End the squash of a port and of forwarding with the restart of that core
+  // End the squash of a port and of forwarding with the restart of that core. A port is also
+  // squashed while its context waits for its drain, so that its core is paid off as in an abort.
   always_comb begin
     for (int unsigned core = 0; core < NumCores; core++) begin
       automatic logic owner = lockstep ? 1'b0 : 1'(core);
       port_squash_d[core] = port_squash_q[core] && squash_next[owner] && !core_restart_i[core];
-      port_squash_d[core] |= squash_start[owner];
+      port_squash_d[core] |= squash_start[owner] || drain_wait_next[owner];
     end
     for (int unsigned ctx = 0; ctx < NumContexts; ctx++) begin
       forward_squash_d[ctx] = forward_squash_q[ctx] && squash_next[ctx] && !core_restart_i[ctx];

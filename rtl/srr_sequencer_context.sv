@@ -23,6 +23,7 @@ module srr_sequencer_context
     input  logic                                 journal_empty_i,
     input  logic                                 drain_idle_i,
     input  logic                                 cores_halted_i,
+    input  logic                                 answered_i,
     input  logic                                 restore_done_i,
     input  logic                                 restart_i,
     input  logic                                 error_i,
@@ -43,6 +44,7 @@ module srr_sequencer_context
     output logic                                 halt_next_o,
     output logic                                 squash_start_o,
     output logic                                 squash_next_o,
+    output logic                                 drain_wait_next_o,
     output logic                                 commit_squash_o,
     output logic                                 hold_writes_next_o,
     output logic                                 device_go_next_o,
@@ -250,7 +252,9 @@ module srr_sequencer_context
         end
       end
       S_DRAIN_WAIT: begin
-        if (journal_empty_i && drain_idle_i) begin
+        // Open the configuration window only once the cores owe nothing, because the mode change
+        // flushes what core 1 is owed and the queues of a port it disables
+        if (journal_empty_i && drain_idle_i && answered_i) begin
           state_d = S_DRAINED;
         end
       end
@@ -473,7 +477,10 @@ module srr_sequencer_context
   assign checkpoint_discard_next_o = checkpoint_discard_d;
   assign restore_o = restore_q;
   assign boot_next_o = boot_d;
-  assign abort_next_o = state_d == S_ABORTING || state_d == S_ESCALATED;
+  // Abort the cores while they wait for the drain, since only an abort obliges a halted core to
+  // take the responses it is still owed
+  assign abort_next_o = state_d == S_ABORTING || state_d == S_ESCALATED || state_d == S_DRAIN_WAIT;
+  assign drain_wait_next_o = state_d == S_DRAIN_WAIT;
   assign halt_next_o = state_d == S_HALTED || state_d == S_HALTING || state_d == S_DRAIN_WAIT
                        || state_d == S_DRAINED || state_d == S_ESCALATED;
   assign squash_next_o = squash_d;

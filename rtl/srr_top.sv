@@ -56,6 +56,9 @@ module srr_top
   logic              [      NumCores-1:0]      port_apb_full_stall;
   logic              [      NumCores-1:0]      lockstep_port_device_checked;
   logic              [      NumCores-1:0]      port_context_idle;
+  logic              [      NumCores-1:0]      port_answered;
+  logic              [      NumCores-1:0]      core_answered;
+  logic                                        lockstep_answered;
   logic              [      NumCores-1:0]      port_squash;
 
   // Commit interface
@@ -184,6 +187,10 @@ module srr_top
     assign port_squash[core] = seq_port_squash[core] || port_context_idle[core];
   end
 
+  // Count what the lockstep unit owes core 1 as owed by core 1's port
+  assign core_answered[0] = port_answered[0];
+  assign core_answered[1] = port_answered[1] && lockstep_answered;
+
   // Lockstep AXI mirror and request compare
   srr_lockstep_axi u_lockstep_axi (
       .clk_i                         (clk_i),
@@ -201,6 +208,7 @@ module srr_top
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
       .seq_lockstep_squash_i         (port_squash),
       .lockstep_seq_error_o          (lockstep_seq_error),
+      .lockstep_seq_answered_o       (lockstep_answered),
       .apb_lockstep_selftest_i       (apb_selftest.request),
       .lockstep_apb_st_mismatch_o    (lockstep_apb_selftest_mismatch)
   );
@@ -238,6 +246,7 @@ module srr_top
         .forward_port_device_fill_rsp_i(forward_port_device_fill_rsp),
         .forward_port_device_live_i    (forward_port_device_fill_live),
         .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
+        .port_seq_answered_o           (port_answered[core]),
         .port_seq_device_load_o        (port_seq_device_load[core]),
         .port_seq_device_store_o       (port_seq_device_store[core]),
         .port_seq_replay_error_o       (port_seq_replay_error[core]),
@@ -438,6 +447,7 @@ module srr_top
       .commit_aligned_i             (commit_aligned),
       .commit_seq_pending_empty_i   (commit_seq_pending_empty),
       .port_seq_queue_empty_i       (port_seq_queue_empty),
+      .port_seq_answered_i          (core_answered),
       .port_seq_device_load_i       (port_seq_device_load),
       .port_seq_device_store_i      (port_seq_device_store),
       .port_seq_replay_error_i      (port_seq_replay_error),

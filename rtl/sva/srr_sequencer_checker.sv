@@ -23,6 +23,10 @@ module srr_sequencer_checker
     input logic       [NumContexts-1:0] restore_i,
     input logic       [NumContexts-1:0] restore_done_i,
     input logic       [NumContexts-1:0] cores_halted_i,
+    input logic       [NumContexts-1:0] stopped_i,
+    input logic       [NumContexts-1:0] drained_i,
+    input logic       [NumContexts-1:0] answered_i,
+    input logic       [   NumCores-1:0] port_answered_i,
     input logic       [NumContexts-1:0] rollback_start_i,
     input logic       [NumContexts-1:0] aborting_i,
     input logic       [   NumCores-1:0] system_retired_i,
@@ -231,7 +235,16 @@ module srr_sequencer_checker
     forward_squash_ends_at_restart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       core_restart_i[ctx] |=> !forward_squash_i[ctx] || core_abort_i[ctx]);
+
+    // The configuration window opens only with nothing owed to the context's cores
+    drained_when_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !drained_i[ctx] && !answered_i[ctx] |=> !drained_i[ctx]);
   end
+
+  // The mode changes only while no core port owes its core a response
+  mode_change_when_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&port_answered_i) |=> $stable(mode_i));
 
   // A rollback never starts with a trap or SYSTEM record still ahead in the stagger line
   rollback_not_after_lockstep_system :
@@ -248,10 +261,12 @@ module srr_sequencer_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lockstep && rollback_start_i[core] |-> !system_retired_i[core]);
 
-    // A port stays squashed until its own core restarts, and leaves squash with that restart
+    // A port stays squashed until its own core restarts, and leaves squash with that restart,
+    // apart from the squash of a drain wait, which ends when the context is drained
     port_squash_until_restart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      port_squash_i[core] && !core_restart_i[core] |=> port_squash_i[core]);
+      port_squash_i[core] && !core_restart_i[core] && !stopped_i[lockstep ? 0 : core] |=>
+        port_squash_i[core]);
 
     port_squash_ends_at_restart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -55,6 +55,8 @@ module srr_coreside_tb;
   logic              [     NumCores-1:0]       forward_port_load_valid;
   srr_load_rsp_t     [     NumCores-1:0]       forward_port_load_rsp;
   logic              [     NumCores-1:0]       port_seq_queue_empty;
+  logic              [     NumCores-1:0]       port_seq_answered;
+  logic                                        lockstep_seq_answered;
   logic              [     NumCores-1:0]       port_seq_device_load;
   logic              [     NumCores-1:0]       port_seq_device_store;
   srr_error_t        [     NumCores-1:0]       port_seq_replay_error;
@@ -288,6 +290,7 @@ module srr_coreside_tb;
       .lockstep_port_device_checked_o(lockstep_port_device_checked),
       .seq_lockstep_squash_i         (seq_port_squash),
       .lockstep_seq_error_o          (lockstep_seq_error),
+      .lockstep_seq_answered_o       (lockstep_seq_answered),
       .apb_lockstep_selftest_i       ('0),
       .lockstep_apb_st_mismatch_o    ()
   );
@@ -321,6 +324,7 @@ module srr_coreside_tb;
         .forward_port_device_fill_rsp_i('0),
         .forward_port_device_live_i    (1'b0),
         .port_seq_queue_empty_o        (port_seq_queue_empty[core]),
+        .port_seq_answered_o           (port_seq_answered[core]),
         .port_seq_device_load_o        (port_seq_device_load[core]),
         .port_seq_device_store_o       (port_seq_device_store[core]),
         .port_seq_replay_error_o       (port_seq_replay_error[core]),

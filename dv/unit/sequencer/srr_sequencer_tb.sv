@@ -58,6 +58,7 @@ module srr_sequencer_tb;
   srr_commit_t     [      NumCores-1:0] commit_aligned;
   logic            [   NumContexts-1:0] pending_empty;
   logic            [      NumCores-1:0] queue_empty;
+  logic            [      NumCores-1:0] answered;
   logic            [      NumCores-1:0] device_load;
   logic            [      NumCores-1:0] device_store;
   srr_error_t      [      NumCores-1:0] replay_error;
@@ -147,6 +148,7 @@ module srr_sequencer_tb;
       .commit_aligned_i             (commit_aligned),
       .commit_seq_pending_empty_i   (pending_empty),
       .port_seq_queue_empty_i       (queue_empty),
+      .port_seq_answered_i          (answered),
       .port_seq_device_load_i       (device_load),
       .port_seq_device_store_i      (device_store),
       .port_seq_replay_error_i      (replay_error),
@@ -489,6 +491,7 @@ module srr_sequencer_tb;
     commit_trap = '0;
     pending_empty = '1;
     queue_empty = '1;
+    answered = '1;
     device_load = '0;
     device_store = '0;
     replay_error = '0;
