@@ -371,6 +371,69 @@ module srr_sequencer_tb;
     drain_stop_prev <= rst_n && drain_stop;
   end
 
+  // Cores of a context in the present mode
+  function automatic logic [NumCores-1:0] context_cores(input int ctx);
+    if (cfg.mode == MODE_LOCKSTEP) return (ctx == 0) ? '1 : '0;
+    return NumCores'(1) << ctx;
+  endfunction
+
+  // Drain wait monitor. From the DRAIN write on, a watched context must keep abort low until its
+  // drain VP, hold abort and the port squash of its cores from the next cycle until it reads
+  // DRAINED, and keep abort low while DRAINED. In lockstep both cores see the same abort.
+  logic [NumContexts-1:0] drain_watch;
+  logic [NumContexts-1:0] drain_vp_seen;
+  int drain_wait_cycles[NumContexts];
+  int restart_total[NumCores];
+  int drain_monitor_fails;
+
+  initial begin
+    drain_watch = '0;
+    drain_monitor_fails = 0;
+    for (int core = 0; core < NumCores; core++) restart_total[core] = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int core = 0; core < NumCores; core++) begin
+      if (core_restart[core]) restart_total[core] <= restart_total[core] + 1;
+    end
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      automatic logic [NumCores-1:0] cores = context_cores(ctx);
+      if (!rst_n || !drain_watch[ctx]) begin
+        drain_vp_seen[ctx] <= 1'b0;
+        drain_wait_cycles[ctx] <= 0;
+      end else if (!drain_vp_seen[ctx]) begin
+        if (validate[ctx]) begin
+          drain_vp_seen[ctx] <= 1'b1;
+          if ((core_halted & cores) != cores) begin
+            drain_monitor_fails++;
+            $display("FAIL at cycle %0d: drain VP of context %0d with halted %b", cycle, ctx,
+                     core_halted);
+          end
+        end else if ((core_abort & cores) != '0) begin
+          drain_monitor_fails++;
+          $display("FAIL at cycle %0d: abort %b before the drain VP of context %0d", cycle,
+                   core_abort, ctx);
+        end
+      end else if (ctx_state[ctx] == CTX_DRAINING) begin
+        drain_wait_cycles[ctx] <= drain_wait_cycles[ctx] + 1;
+        if ((core_abort & cores) != cores || (port_squash & cores) != cores) begin
+          drain_monitor_fails++;
+          $display("FAIL at cycle %0d: context %0d waits for its drain with abort %b squash %b",
+                   cycle, ctx, core_abort, port_squash);
+        end
+      end else if (ctx_state[ctx] == CTX_DRAINED && (core_abort & cores) != '0) begin
+        drain_monitor_fails++;
+        $display("FAIL at cycle %0d: context %0d drained with abort %b", cycle, ctx, core_abort);
+      end
+    end
+    if (rst_n && drain_watch[0] && cfg.mode == MODE_LOCKSTEP && core_abort[0] != core_abort[1])
+        begin
+      drain_monitor_fails++;
+      $display("FAIL at cycle %0d: lockstep abort differs between the cores (%b)", cycle,
+               core_abort);
+    end
+  end
+
   // Drop a port's device-store flag with its VP, as the core port does
   always @(posedge clk) begin
     for (int core = 0; core < NumCores; core++) begin
@@ -1491,6 +1554,186 @@ module srr_sequencer_tb;
     check(!data[1] && data[0], "status running in split mode");
   endtask
 
+  // Keep the cores unanswered for some cycles and check in each that no waiting context is
+  // drained and that STATUS.DRAINED stays low
+  task automatic hold_unanswered(input string what, input logic [NumCores-1:0] pattern,
+                                 input logic [NumContexts-1:0] waiting, input int cycles);
+    logic [31:0] status;
+    bit          early;
+    @(negedge clk);
+    answered = pattern;
+    early = 1'b0;
+    for (int count = 0; count < cycles; count++) begin
+      @(negedge clk);
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (waiting[ctx] && ctx_state[ctx] != CTX_DRAINING) early = 1'b1;
+      end
+      if (drained) early = 1'b1;
+    end
+    check(!early, $sformatf(
+          "%s: answered %b for %0d cycles, contexts %b still wait and STATUS.DRAINED stays low",
+          what,
+          pattern,
+          cycles,
+          waiting
+          ));
+    read_register(RegStatus, status);
+    check(!status[1], $sformatf("%s: STATUS %08x with answered %b", what, status, pattern));
+  endtask
+
+  // COMMAND.DRAIN with a core still owed responses. The waiting context keeps its cores aborted
+  // and squashed and reports DRAINED only once every core of the mode is answered. In split mode
+  // the other context drains on its own but STATUS.DRAINED waits for both. A parity error in the
+  // wait is logged and counted only. The mode then changes and RESUME restarts the cores.
+  task automatic test_drain_unanswered(input bit split, input int waiting);
+    int other;
+    int fails;
+    int rises[NumCores];
+    int restarts[NumCores];
+    int pulses[NumContexts];
+    int discards[NumContexts];
+    int waited;
+    logic [NumContexts-1:0] watched;
+    logic [NumCores-1:0] unanswered;
+    logic [31:0] data;
+    string what;
+
+    other = 1 - waiting;
+    watched = split ? 2'b11 : 2'b01;
+    what = split ? $sformatf("drain wait, split, core %0d unanswered", waiting) :
+        "drain wait, lockstep, both cores unanswered";
+    begin_running_case(what, split, 2'b11, 4);
+    unanswered = split ? NumCores'(~(NumCores'(1) << waiting)) : '0;
+    fails = drain_monitor_fails;
+    for (int core = 0; core < NumCores; core++) rises[core] = abort_rises[core];
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      pulses[ctx]   = restore_pulses[ctx];
+      discards[ctx] = discard_total[ctx];
+    end
+
+    // Ask for the drain with the cores owed responses
+    @(negedge clk);
+    answered = unanswered;
+    drain_watch = watched;
+    expect_write(RegCommand, CommandDrain, 1'b0, {what, ": drain request"});
+    waited = 0;
+    while ((drain_vp_seen & watched) != watched && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    check((drain_vp_seen & watched) == watched, $sformatf(
+          "%s: drain VP of contexts %b after %0d cycles", what, drain_vp_seen, waited));
+
+    // In split mode the answered context drains alone
+    if (split) begin
+      wait_state(other, CTX_DRAINED, 10, {what, ": the other context drains"});
+      check(!core_abort[other] && core_halt[other], $sformatf(
+            "%s: core %0d halted without abort once its context drained", what, other));
+    end
+    hold_unanswered(what, unanswered, 2'(1 << waiting), 8);
+
+    // Flag a parity error of the waiting context
+    flag_error(waiting, ERR_PARITY, 1'b0, 1'b0);
+    hold_unanswered(what, unanswered, 2'(1 << waiting), 8);
+    check(!escalated && !drain_stop, $sformatf(
+          "%s: no escalation and no drain stop after the error in the wait", what));
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      check(discard_total[ctx] == discards[ctx] && restore_pulses[ctx] == pulses[ctx], $sformatf(
+            "%s: context %0d neither discards nor restores after the error", what, ctx));
+    end
+    expect_write(RegCtrl, split ? 32'h0 : 32'h1, 1'b1, {
+                 what, ": mode change while a core is unanswered"});
+
+    // In lockstep each core alone still holds the context
+    if (!split) begin
+      hold_unanswered(what, 2'b01, 2'b01, 6);
+      hold_unanswered(what, 2'b10, 2'b01, 6);
+    end
+
+    // Answer every core and check the window opens
+    @(negedge clk);
+    answered = '1;
+    wait_state(waiting, CTX_DRAINED, 4, {what, ": drained once every core is answered"});
+    waited = 0;
+    while (!drained && waited < 4) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(drained, $sformatf(
+          "%s: STATUS.DRAINED %0d cycles after the last context drained", what, waited));
+    $display("  STATUS.DRAINED %0d cycles after context %0d drained", waited, waiting);
+    check(core_abort == '0 && core_halt == '1, $sformatf(
+          "%s: abort %b and halt %b in the window", what, core_abort, core_halt));
+    read_register(RegStatus, data);
+    check(data[1], $sformatf("%s: STATUS %08x in the window", what, data));
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      if (!watched[ctx]) continue;
+      $display("  context %0d waited %0d cycles after its drain VP", ctx, drain_wait_cycles[ctx]);
+    end
+    check(drain_wait_cycles[waiting] > 16, $sformatf(
+          "%s: context %0d waited %0d cycles", what, waiting, drain_wait_cycles[waiting]));
+    for (int core = 0; core < NumCores; core++) begin
+      if (split && core != waiting) continue;
+      check(abort_rises[core] == rises[core] + 1, $sformatf(
+            "%s: one abort rise toward core %0d, seen %0d",
+            what,
+            core,
+            abort_rises[core] - rises[core]
+            ));
+    end
+
+    // The error was logged and counted, and started no rollback
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == 4'(ERR_PARITY) && data[4] == 1'(waiting), $sformatf(
+          "%s: ERR_INFO %08x", what, data));
+    expect_read(RegErrCount, 32'h1, {what, ": error counted"});
+    expect_read(RegRbParity, 32'h0, {what, ": no rollback counted"});
+    expect_read(RegVpDrain, split ? 32'd2 : 32'd1, {what, ": drain VPs counted"});
+
+    // Change the mode and resume
+    for (int core = 0; core < NumCores; core++) restarts[core] = restart_total[core];
+    for (int ctx = 0; ctx < NumContexts; ctx++) pulses[ctx] = restore_pulses[ctx];
+    expect_write(RegCtrl, split ? 32'h0 : 32'h1, 1'b0, {what, ": mode change in the window"});
+    expect_write(RegCommand, CommandResume, 1'b0, {what, ": resume"});
+    wait_state(0, CTX_RUNNING, 60, {what, ": context 0 restarts"});
+    if (split) begin
+      check(restore_pulses[0] == pulses[0] + 1 && restore_pulses[1] == pulses[1], $sformatf(
+            "%s: restores of the contexts in lockstep %0d and %0d, expected 1 and 0",
+            what,
+            restore_pulses[0] - pulses[0],
+            restore_pulses[1] - pulses[1]
+            ));
+    end else begin
+      wait_state(1, CTX_RUNNING, 60, {what, ": context 1 restarts"});
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        check(restore_pulses[ctx] == pulses[ctx] + 1, $sformatf(
+              "%s: one restore of context %0d in split mode, seen %0d",
+              what,
+              ctx,
+              restore_pulses[ctx] - pulses[ctx]
+              ));
+      end
+    end
+    wait_cycles(StaggerCycles + 2);
+    for (int core = 0; core < NumCores; core++) begin
+      check(
+          restart_total[core] == restarts[core] + 1, $sformatf(
+          "%s: one restart of core %0d, seen %0d", what, core, restart_total[core] - restarts[core]
+          ));
+    end
+    check(
+        core_abort == '0 && core_halt == '0 && port_squash == '0, $sformatf(
+        "%s: abort %b halt %b squash %b after the restart", what, core_abort, core_halt, port_squash
+        ));
+    check(drain_monitor_fails == fails, $sformatf(
+          "%s: abort and squash followed the drain wait (%0d misses)",
+          what,
+          drain_monitor_fails - fails
+          ));
+    drain_watch   = '0;
+    commit_enable = '0;
+  endtask
+
   // Split mode keeps the contexts apart
   task automatic test_split();
     logic [31:0] data;
@@ -1687,6 +1930,11 @@ module srr_sequencer_tb;
       test_checkpoint_double(1'b1, 1'b1);
     end
     if (test_name == "all" || test_name == "drain") test_drain();
+    if (test_name == "all" || test_name == "drain_unanswered") begin
+      test_drain_unanswered(1'b0, 0);
+      test_drain_unanswered(1'b1, 0);
+      test_drain_unanswered(1'b1, 1);
+    end
     if (test_name == "all" || test_name == "split") test_split();
     if (test_name == "all" || test_name == "corrected") test_corrected();
     if (test_name == "all" || test_name == "device") test_device();
