@@ -1111,6 +1111,290 @@ module srr_coreside_tb;
     end
   endtask
 
+  // Answered flags against what each port and each core is owed. A port owes its core a write
+  // from the AW handshake to the B handshake and a read from the AR handshake to the last R beat.
+  // Core 1 is paid off only when its own port and the lockstep unit both owe it nothing.
+  int unsigned port_writes_owed[NumCores];
+  int unsigned port_reads_owed[NumCores];
+  logic [NumCores-1:0][31:0] core_owed;
+  logic core1_answered;
+  int unsigned port_unanswered_cycles[NumCores];
+  int unsigned lockstep_unanswered_cycles;
+  int unsigned port_records_dropped;
+
+  assign core_owed[0]   = g_master[0].u_master.writes_owed_q + g_master[0].u_master.reads_owed_q;
+  assign core_owed[1]   = g_master[1].u_master.writes_owed_q + g_master[1].u_master.reads_owed_q;
+  assign core1_answered = port_seq_answered[1] && lockstep_seq_answered;
+
+  initial begin
+    lockstep_unanswered_cycles = 0;
+    port_records_dropped = 0;
+    for (int core = 0; core < NumCores; core++) port_unanswered_cycles[core] = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        port_writes_owed[core] <= 0;
+        port_reads_owed[core]  <= 0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        automatic int unsigned writes = port_writes_owed[core];
+        automatic int unsigned reads = port_reads_owed[core];
+
+        // Compare the flag with the record of this cycle
+        if (port_seq_answered[core] != (writes == 0 && reads == 0)) begin
+          $display("tb: ERROR port %0d answered %0b while it owes %0d writes and %0d reads %s%0d",
+                   core, port_seq_answered[core], writes, reads, "at cycle ", cycle);
+          errors++;
+        end
+        if (!port_seq_answered[core]) port_unanswered_cycles[core]++;
+
+        // Update the record with this cycle's handshakes
+        if (port_axi_req[core].aw_valid && port_axi_rsp[core].aw_ready) writes++;
+        if (port_axi_req[core].ar_valid && port_axi_rsp[core].ar_ready) reads++;
+        if (port_axi_rsp[core].b_valid && port_axi_req[core].b_ready) begin
+          if (writes == 0) begin
+            $display("tb: ERROR port %0d sent a B with no write owed at cycle %0d", core, cycle);
+            errors++;
+          end else begin
+            writes--;
+          end
+        end
+        if (port_axi_rsp[core].r_valid && port_axi_req[core].r_ready && port_axi_rsp[core].r.last)
+            begin
+          if (reads == 0) begin
+            $display("tb: ERROR port %0d ended an R with no read owed at cycle %0d", core, cycle);
+            errors++;
+          end else begin
+            reads--;
+          end
+        end
+
+        // A disabled port drops what it holds, and core 1 is then answered by the lockstep unit
+        if (!port_enable[core] && !seq_port_squash[core]) begin
+          if (writes != 0 || reads != 0) port_records_dropped++;
+          writes = 0;
+          reads  = 0;
+        end
+        port_writes_owed[core] <= writes;
+        port_reads_owed[core]  <= reads;
+      end
+
+      // Compare each core's flag with the core model's record
+      if (port_seq_answered[0] != (core_owed[0] == 0)) begin
+        $display("tb: ERROR core 0 answered %0b with %0d responses owed at cycle %0d",
+                 port_seq_answered[0], core_owed[0], cycle);
+        errors++;
+      end
+      if (core1_answered != (core_owed[1] == 0)) begin
+        $display("tb: ERROR core 1 answered %0b (port %0b, lockstep %0b) with %0d owed %s%0d",
+                 core1_answered, port_seq_answered[1], lockstep_seq_answered, core_owed[1],
+                 "at cycle ", cycle);
+        errors++;
+      end
+
+      // In lockstep, what core 1 is owed beyond its own port is the lockstep unit's to answer
+      if (lockstep && lockstep_seq_answered &&
+          core_owed[1] > port_writes_owed[1] + port_reads_owed[1]) begin
+        $display("tb: ERROR lockstep unit answered with %0d owed to core 1, %0d of them %s%0d",
+                 core_owed[1], port_writes_owed[1] + port_reads_owed[1], "by port 1, at cycle ",
+                 cycle);
+        errors++;
+      end
+      if (!lockstep_seq_answered) lockstep_unanswered_cycles++;
+    end
+  end
+
+  // Record the write IDs that each core issues and the B IDs that it takes
+  logic                         record_b;
+  logic        [AxiIdWidth-1:0] issued_write_ids[NumCores] [$];
+  logic        [AxiIdWidth-1:0] taken_b_ids     [NumCores] [$];
+  logic        [  NumCores-1:0] owed_flag;
+  logic        [  NumCores-1:0] owed_flag_q;
+  int unsigned                  owed_flag_fall  [NumCores];
+  int unsigned                  owed_flag_rise  [NumCores];
+  int unsigned                  first_request   [NumCores];
+  int unsigned                  last_b_cycle    [NumCores];
+
+  initial record_b = 1'b0;
+
+  // Core 0's flag is its port's, core 1's the lockstep unit's in lockstep and the pair's in split
+  assign owed_flag[0] = port_seq_answered[0];
+  assign owed_flag[1] = lockstep ? lockstep_seq_answered : core1_answered;
+
+  always @(posedge clk) begin
+    owed_flag_q <= owed_flag;
+    for (int core = 0; core < NumCores; core++) begin
+      automatic logic write_request = master_req[core].aw_valid && master_rsp[core].aw_ready;
+      automatic logic read_request = master_req[core].ar_valid && master_rsp[core].ar_ready;
+      if (!record_b) begin
+        owed_flag_fall[core] <= 0;
+        owed_flag_rise[core] <= 0;
+        first_request[core]  <= 0;
+        last_b_cycle[core]   <= 0;
+      end else begin
+        if (write_request) issued_write_ids[core].push_back(master_req[core].aw.id);
+        if ((write_request || read_request) && first_request[core] == 0) begin
+          first_request[core] <= cycle;
+        end
+        if (core_axi_rsp[core].b_valid && core_axi_req[core].b_ready) begin
+          taken_b_ids[core].push_back(core_axi_rsp[core].b.id);
+          last_b_cycle[core] <= cycle;
+        end
+        if (!owed_flag[core] && owed_flag_q[core] && owed_flag_fall[core] == 0) begin
+          owed_flag_fall[core] <= cycle;
+        end
+        if (owed_flag[core] && !owed_flag_q[core]) owed_flag_rise[core] <= cycle;
+      end
+    end
+  end
+
+  // Core 1 holds BREADY low with two B's owed, then its context is squashed as in a drain wait and
+  // the core takes what it is owed. In lockstep core 0 holds its two B's as well, two cycles
+  // earlier. In split mode core 0 keeps running.
+  int unsigned owed_b_cases;
+  initial owed_b_cases = 0;
+
+  task automatic owed_b_squash(logic [31:0] seed);
+    int unsigned                context_index;
+    int unsigned                waited;
+    int unsigned                squash_cycle;
+    logic                       ready;
+    logic        [NumCores-1:0] checked;
+    string                      what;
+    context_index = lockstep ? 0 : 1;
+    checked = lockstep ? 2'b11 : 2'b10;
+    what = lockstep ? "lockstep" : "split";
+    $display("tb: %s, core 1 holds two B's across a squash", what);
+
+    // Stop the context and start the record with nothing owed
+    set_run(context_index, 1'b0);
+    waited = 0;
+    while (!context_idle(
+        context_index
+    ) && waited < 400) begin
+      step(1);
+      waited++;
+    end
+    step(StaggerCycles + 2);
+    for (int core = 0; core < NumCores; core++) begin
+      issued_write_ids[core].delete();
+      taken_b_ids[core].delete();
+    end
+    record_b <= 1'b1;
+
+    // Run with B's held until core 1 is owed exactly two writes and nothing else
+    set_hold(1'b1, 1'b1);
+    ready = 1'b0;
+    for (int unsigned round = 0; round < 40 && !ready; round++) begin
+      set_run(context_index, 1'b1);
+      waited = 0;
+      while (g_master[1].u_master.writes_owed_q < 2 && waited < 200) begin
+        step(1);
+        waited++;
+      end
+      set_run(context_index, 1'b0);
+      waited = 0;
+      while (!(follower_owes_nothing_but_writes() && (!lockstep || leader_owes_nothing_but_writes()))
+             && waited < 400) begin
+        step(1);
+        waited++;
+      end
+      step(StaggerCycles + 2);
+
+      // Let B's go one at a time down to two
+      while (g_master[1].u_master.writes_owed_q > 2 && core_axi_rsp[1].b_valid) begin
+        set_hold(1'b1, 1'b0);
+        step(1);
+        set_hold(1'b1, 1'b1);
+        step(StaggerCycles + 2);
+      end
+      ready = g_master[1].u_master.writes_owed_q == 2 && follower_owes_nothing_but_writes() &&
+          core_axi_rsp[1].b_valid && !core_axi_req[1].b_ready;
+    end
+    if (!ready) begin
+      $display("tb: ERROR core 1 was never left owed exactly two B's");
+      errors++;
+    end
+    $display("tb: core 1 holds B id %0h with %0d writes owed at cycle %0d, squashing",
+             core_axi_rsp[1].b.id, g_master[1].u_master.writes_owed_q, cycle);
+
+    // Both flags are low before and during the squash while BREADY stays low
+    if ((owed_flag & checked) != '0) begin
+      $display("tb: ERROR answered flags %b with two B's owed", owed_flag);
+      errors++;
+    end
+    set_squash(context_index, 1'b1);
+    squash_cycle = cycle;
+    for (int count = 0; count < 6; count++) begin
+      step(1);
+      if ((owed_flag & checked) != '0) begin
+        $display("tb: ERROR answered flags %b in the squash with BREADY low", owed_flag);
+        errors++;
+      end
+    end
+
+    // Take the B's and wait for the flags
+    set_hold(1'b1, 1'b0);
+    waited = 0;
+    while ((owed_flag & checked) != checked && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    step(4);
+    for (int core = 0; core < NumCores; core++) begin
+      if (!checked[core]) continue;
+      $display("tb: core %0d %s %0d, took its last B at cycle %0d, answered from cycle %0d", core,
+               "first request at cycle", first_request[core], last_b_cycle[core],
+               owed_flag_rise[core]);
+      if (owed_flag_fall[core] != first_request[core] + 1) begin
+        $display("tb: ERROR core %0d unanswered from cycle %0d, first request at cycle %0d", core,
+                 owed_flag_fall[core], first_request[core]);
+        errors++;
+      end
+      if (!owed_flag[core] || owed_flag_rise[core] != last_b_cycle[core] + 1 ||
+          last_b_cycle[core] <= squash_cycle) begin
+        $display("tb: ERROR core %0d answered %0b from cycle %0d, last B at cycle %0d", core,
+                 owed_flag[core], owed_flag_rise[core], last_b_cycle[core]);
+        errors++;
+      end
+      if (!same_ids(taken_b_ids[core], issued_write_ids[core])) begin
+        $display("tb: ERROR core %0d took B ids %p for writes %p", core, taken_b_ids[core],
+                 issued_write_ids[core]);
+        errors++;
+      end
+    end
+    if (lockstep && !port_seq_answered[1]) begin
+      $display("tb: ERROR port 1 owes core 1 in lockstep with no own-port request");
+      errors++;
+    end
+    record_b <= 1'b0;
+    owed_b_cases++;
+
+    // Restart as a rollback does
+    set_squash(context_index, 1'b0);
+    restart(context_index, seed);
+  endtask
+
+  function automatic logic same_ids(input logic [AxiIdWidth-1:0] first[$],
+                                    input logic [AxiIdWidth-1:0] second[$]);
+    if (first.size() != second.size()) return 1'b0;
+    foreach (first[index]) if (first[index] != second[index]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic follower_owes_nothing_but_writes();
+    return !master_req[1].aw_valid && !master_req[1].w_valid && !master_req[1].ar_valid &&
+        g_master[1].u_master.reads_owed_q == 0;
+  endfunction
+
+  function automatic logic leader_owes_nothing_but_writes();
+    return !master_req[0].aw_valid && !master_req[0].w_valid && !master_req[0].ar_valid &&
+        g_master[0].u_master.reads_owed_q == 0;
+  endfunction
+
   // Count a held R taken by core 1 while a lockstep read is owed to it
   int unsigned held_r_taken_owed;
   initial held_r_taken_owed = 0;
@@ -1228,6 +1512,10 @@ module srr_coreside_tb;
     end
     report_progress("split short squashes");
 
+    // Core 1 takes two held B's in a squash while core 0 runs on
+    owed_b_squash(seed * 61);
+    report_progress("split B's held across a squash");
+
     // A SYSTEM record presented while its context is squashed is still reported
     for (int core = 0; core < NumCores; core++) begin
       set_squash(core, 1'b1);
@@ -1284,6 +1572,11 @@ module srr_coreside_tb;
     shown_rollback(1'b1, seed * 47);
     step(100);
     report_progress("lockstep rollbacks with a response shown");
+
+    // Both cores take two held B's in a squash, core 1 from what the lockstep unit owes it
+    owed_b_squash(seed * 67);
+    step(100);
+    report_progress("lockstep B's held across a squash");
 
     // Single stores wider than a word are answered SLVERR and leave both pending-store queues
     for (int size = 3; size <= 7; size++) begin
@@ -1390,6 +1683,10 @@ module srr_coreside_tb;
     $display("tb: stores held behind an open device store %0d/%0d cycles",
              g_model[0].device_holds_q, g_model[1].device_holds_q);
     $display("tb: core 1 served by its own port in %0d cycles", own_port_cycles);
+    $display("tb: ports unanswered in %0d/%0d cycles, lockstep unit in %0d cycles",
+             port_unanswered_cycles[0], port_unanswered_cycles[1], lockstep_unanswered_cycles);
+    $display("tb: responses dropped by a port that a mode change disabled %0d",
+             port_records_dropped);
     $display("tb: parity errors flagged on time %0d, commit mismatches %0d, store checks %0d",
              parity_checked, mismatch_checked, store_checked);
     $display("tb: trap and SYSTEM reports %0d/%0d, %0d/%0d of them while squashed",
@@ -1401,7 +1698,8 @@ module srr_coreside_tb;
         system_reports[0] < 10 || system_reports[1] < 10 || system_reports_squashed[0] == 0 ||
         system_reports_squashed[1] == 0 || parity_checked != 3 ||
         mismatch_checked == 0 || store_checked == 0 || g_model[0].device_holds_q == 0 ||
-        shown_rollbacks != 2) begin
+        shown_rollbacks != 2 || owed_b_cases != 2 || port_unanswered_cycles[0] == 0 ||
+        port_unanswered_cycles[1] == 0 || lockstep_unanswered_cycles == 0) begin
       $display("tb: ERROR too little traffic completed");
       total_errors++;
     end
