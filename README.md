@@ -309,9 +309,9 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 98.5% of lines (2,838 of 2,882), 97.4% of branches (1,977 of 2,030); the five cover points are hit 14 to 8,567 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
-| Cells, full size | about 55,000 (plan) | 134,788 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 22,518 | no | `make synth` |
-| Worst setup slack, slow corner, before placement | 0 or more | +1.054 ns (tag repair decode to the tag check bits) | yes | `make synth` |
+| Cells, full size | about 55,000 (plan) | 134,348 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 22,522 | no | `make synth` |
+| Worst setup slack, slow corner, before placement | 0 or more | +1.257 ns (tag repair decode to the tag check bits) | yes | `make synth` |
 | Control outputs known after a reset from unknown state, synthesized netlist | every one | 27 of 27 | yes | `make gl-reset` |
 | Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes, on the netlist of an earlier RTL (see "Gate-level checks") | yes | `make gl-program` |
 
@@ -321,34 +321,34 @@ The same properties are concurrent assertions in these bound checkers, listed in
 the local counts of every kept module to its unit by instance path. It fails if the units do not
 sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
 gives three `make synth` runs at full size: before and after the area changes listed below the
-table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.054 ns). The last run
+table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.257 ns). The last run
 adds to the second the self-test multiplexers of both comparators, tag repair, the (42,35) tag
 code, the device replay entry, the drain stop, the memory port's hold, the tag self-test, the
 close-window classing, the VP hold on an open tag error, the held B and R beats toward core 1,
-the watermark clipped to the ring size and the ERR_COUNT event. Its worst path runs from the tag
-repair's decode into the tag check bits of every entry.
+the watermark clipped to the ring size, the ERR_COUNT event and the drain wait for owed
+responses. Its worst path runs from the tag repair's decode into the tag check bits of every
+entry.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 33,959 | 5,888 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 17,931 | 1,699 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,741 | 804 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,481 | 2,132 | 16 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,121 | 5,888 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,937 | 1,699 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,699 | 804 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 14,762 | 2,132 | 16 |
 | Memory port | 1,101 | 407 | 1,101 | 407 | 1,267 | 417 | 0 |
-| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,842 | 2,058 | 0 |
-| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,054 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,853 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,162 | 234 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,255 | 1,592 | 0 |
-| Top and reset synchronizer | 3 | 2 | 3 | 2 | 243 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,788 | 22,518 | 272 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,476 | 2,062 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,068 | 1,967 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,965 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,212 | 234 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,597 | 1,592 | 0 |
+| Top and reset synchronizer | 3 | 2 | 3 | 2 | 244 | 2 | 0 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,348 | 22,522 | 272 |
 
-The run before the held beats, the clipped watermark and the ERR_COUNT event gave 136,411 cells,
-22,484 flops and +0.890 ns on the same worst path. Units that those changes do not touch differ
-between the two runs by up to 560 cells (tag array -462, journal pipeline -758 with 32 more flops,
-drain engine -289), because the flow's optimization does not give the same netlist for a changed
-design. The sequencer has 45 flops fewer than in that run, with every flop of its error log, held
-report and counter events present. Which flops the earlier run kept was not looked into.
+The run before the drain wait for owed responses gave 134,788 cells, 22,518 flops and
++1.054 ns on the same worst path. That change adds no flop to the RTL, and the core ports came
+out with 4 flops more. Units that it does not touch differ between the two runs by up to 1,719
+cells (drain engine -1,719, journal pipeline +1,006), because the flow's optimization does not
+give the same netlist for a changed design.
 
 `make synth` also reports the worst path of three groups that start at the tag flops or end in
 the same cycle as the tag checks. All three meet the clock with more slack than the worst path.
@@ -455,29 +455,32 @@ the unit at each corner after the final report's extraction. Hold is repaired wi
 `syn/config.mk`). With the platform's decap cells added, the kit's KLayout DRC (`run_drc.py` with
 `--disable_extra_rules --no_density`) found no violation in `srr_mem_port` and in
 `srr_lockstep_axi` from 127a9ad, but two violations of rule M1.b in `srr_lockstep_axi` from
-5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. Filled again from its routed
-database with fill cells alone, that layout has no KLayout DRC violation and the figures in the
-table. The KLayout DRC is not part of `make pnr`. The layouts of `srr_sequencer` and `srr_apb_regs` in the table were filled with
-decap cells as well. The
-fill step comes after routing and changes neither the routing nor the timing.
+5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. The layouts of `srr_core_port`,
+`srr_lockstep_axi` and `srr_sequencer` from 2abb738 were filled with fill cells alone, and the
+KLayout DRC finds no violation in any of them. The layout of `srr_apb_regs` in the table was
+filled with decap cells as well. The KLayout DRC is not part of `make pnr`. The fill step comes
+after routing and changes neither the routing nor the timing.
 
 | Unit | RTL of commit | Cells | Area (um²) | Nets routed | Unrouted | Router DRC | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Met |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | `srr_mem_port` | 4aee7d9 | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
-| `srr_lockstep_axi` | 5f25d49 | 5,657 | 97,295 | 6,476 | 0 | 0 | +0.576 | +0.321 | +2.580 | +0.163 | yes |
-| `srr_sequencer` | 0db9c91 | 7,200 | 81,755 | 7,852 | 0 | 0 | -0.750 | +0.478 | +2.019 | +0.178 | no |
+| `srr_core_port` | 2abb738 | 6,813 | 105,190 | 7,192 | 0 | 0 | +0.713 | +0.380 | +2.624 | +0.155 | yes |
+| `srr_lockstep_axi` | 2abb738 | 5,652 | 97,103 | 6,470 | 0 | 0 | +0.494 | +0.412 | +2.543 | +0.141 | yes |
+| `srr_sequencer` | 2abb738 | 7,160 | 80,146 | 7,817 | 0 | 0 | -1.010 | +0.477 | +1.927 | +0.183 | no |
 | `srr_apb_regs` | 0db9c91 | 16,663 | 253,878 | 16,886 | 0 | 0 | -0.089 | +0.331 | +0.507 | +0.089 | no |
 
 Cells include the hold buffers and any macros, and leave out fill cells. The RTL of every unit
-in the table is that of the present design. A layout of `srr_lockstep_axi` from 127a9ad, before
-the marks of a held beat, also met every check (+0.494 ns of setup slack at the slow corner).
+in the table is that of the present design. `srr_core_port` is laid out alone, and `srr_top` has
+two of them.
 
-The worst setup path of `srr_sequencer` (total -2.75 ns) runs from `cfg_i` (CTRL.MODE) through
-the error merge and the context logic to `seq_checkpoint_vp_o` with no flop inside the unit, so
-under the port budgets it gets 40% of the period. Its worst path between flops has +4.58 ns. In
-the whole design the mode comes from a flop of the register block and the VP goes into the
-checkpoint, so the path is one of those listed under "Timing across unit boundaries" in the known
-issues. The worst setup path of `srr_apb_regs` (total -0.99 ns) runs from a self-test word flop
+The worst setup path of `srr_sequencer` (total -42.6 ns) runs from `cfg_i` (CTRL.MODE) through
+the error merge and the state of context 1 to `seq_drain_stop_o` with no flop inside the unit, so
+under the port budgets it gets 40% of the period. The resizer put a chain of 13 single-fanout
+buffers (1.3 ns) on that path. Its worst path between flops has +3.29 ns. In the whole design the
+mode comes from a flop of the register block and the drain stop goes to the drain engine and the
+memory port, so the path is one of those listed under "Timing across unit boundaries" in the
+known issues. An earlier layout, from 0db9c91, failed by -0.750 ns on the path from the mode to
+`seq_checkpoint_vp_o`. The worst setup path of `srr_apb_regs` (total -0.99 ns) runs from a self-test word flop
 (`st_request_pattern_q`) to its output `apb_selftest_o`, which leaves 20% of the period inside
 the unit, most of it spent on the wire to the output buffer. Its worst path between flops has
 +4.42 ns.
@@ -497,7 +500,7 @@ The other units did not finish. What each reached is listed below and in the kno
   flops of the journal. The run was stopped after global routing.
 - `srr_checkpoint`, from an earlier RTL: after clock tree synthesis the worst setup slack was
   +0.77 ns with no failing endpoint. The run was stopped in global routing.
-- `srr_drain`, `srr_core_port` and `srr_commit_if` have not been laid out.
+- `srr_drain` and `srr_commit_if` have not been laid out.
 
 The runs above were stopped to free the shared machine for simulation, each after one to two
 hours of wall time on 2 threads beside about 20 other processes.
@@ -535,8 +538,8 @@ flop of the netlist from a random value, passed with the same figures.
 
 The block is not released. A release needs `make pnr` to finish with every net routed, no router
 DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
-no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port` and
-`srr_lockstep_axi` meet this (see "Layout by unit"). `make synth` and
+no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port`,
+`srr_core_port` and `srr_lockstep_axi` meet this (see "Layout by unit"). `make synth` and
 `make gl-reset` pass on the design as it stands, and `make gl-program` on the netlist of an
 earlier RTL (see "Measured results" and "Gate-level checks").
 
@@ -548,7 +551,7 @@ as KNOWN without failing.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Cells 134,788 and flops 22,518 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
+| Cells 134,348 and flops 22,522 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Changes made after the last review | reviewed, runs incomplete | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts was logged ahead of the rollback's own report, which the longer lockstep abort made more likely. The sequencer now logs in flag order, and `abort_log_first` passes. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr`. The note of a closing tag rewritten before its repair, with the landing hold that goes with it, was reviewed on its own with `make unit-journal` and `tag_rewrite_close` and showed no failing case. Two later changes have had no review of their own: the fix of R30 (one held report slot in the sequencer) and the in-flight table that writes the picked request into its lowest free entry in every cycle The held B and R beats toward core 1, the lockstep size check of core 1's stores, the watermark clipped to the ring size and the ERR_COUNT event came later again. A review of them read their RTL and checkers against the specification and worked cases cycle by cycle, with no simulation. It found that a held beat could take a beat of port 1 with it, or take an owed response of a new request, across a mode change, and that the pause of `assert_mirror_delay` and `assert_mirror_responses` in `srr_lockstep_axi_checker` could last for the rest of a run. Both are fixed and tested in `make unit-coreside`, and the fix has had no review of its own |
 | Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
@@ -561,13 +564,12 @@ as KNOWN without failing.
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
 | Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores and the ERR_COUNT event came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
-| A response held by core 1 across a switch to lockstep | limit | A B or R that core 1 still holds back (BREADY or RREADY low) when a mode change to lockstep takes effect stays shown until core 1 takes it, and it is not counted as a response core 1 is owed. Core 0 has no such beat, so when core 0 takes its next beat on that channel, core 1 takes the held one in its place two cycles later and never sees the mirrored beat. The two cores then no longer see the same inputs, which the request compare reports as an AXI mismatch. Only a core that keeps a ready low through the whole drain handshake meets this. `make unit-coreside` covers the held beat across both mode changes, with an R for the switch to lockstep taken while core 1's first lockstep read is owed |
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only, and `make gl-program` on the netlist of an earlier RTL, before the in-flight table change, the held beats toward core 1, the clipped watermark and the ERR_COUNT event. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` and `srr_apb_regs` are routed with no violation and fail setup by 0.75 ns on a path through the unit from port to port and by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, no router violation after fifteen detailed routing iterations, then 111 antenna violations in repair) had not finished, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Three units have not been laid out. The block is therefore not released |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port`, `srr_core_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` and `srr_apb_regs` are routed with no violation and fail setup by 1.01 ns on a path through the unit from port to port and by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, no router violation after fifteen detailed routing iterations, then 111 antenna violations in repair) had not finished, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Two units (`srr_drain` and `srr_commit_if`) have not been laid out. The block is therefore not released |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer and `srr_lockstep_axi` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
-| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget that path was -1.03 ns after global routing of `srr_sequencer` in an earlier run. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
+| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_drain_stop_o` or `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these is -1.010 ns in the final layout of `srr_sequencer`. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The last whole `.ci/run` took 111 CPU minutes (see "CI time"), so 2 cores need at least 56 minutes of wall time. An earlier `.ci/run` took 198 CPU minutes, which on 2 cores comes to about 100 minutes, under the 120-minute limit with little margin. The top-level runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
