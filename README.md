@@ -313,7 +313,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Flops, full size | about 16,500 (plan) | 22,522 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +1.257 ns (tag repair decode to the tag check bits) | yes | `make synth` |
 | Control outputs known after a reset from unknown state, synthesized netlist | every one | 27 of 27 | yes | `make gl-reset` |
-| Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes, on the netlist of an earlier RTL (see "Gate-level checks") | yes | `make gl-program` |
+| Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes | yes | `make gl-program` |
 
 ### Synthesis by unit
 
@@ -509,10 +509,8 @@ hours of wall time on 2 threads beside about 20 other processes.
 
 Two targets outside CI simulate the netlist that `make synth` writes (`1_2_yosys.v` in the flow's
 results folder). `GL_NETLIST` names another netlist. Both targets fail when the netlist is
-missing, so you must run `make synth` first. Both simulations are zero-delay. `make gl-reset`
-passes with the figures below on the netlist of the design as it stands (see "Synthesis by
-unit"). The `make gl-program` result below was taken on the netlist of the RTL before the
-in-flight table change, and `make gl-program` has not been run on a later netlist.
+missing, so you must run `make synth` first. Both simulations are zero-delay. Both pass with the
+figures below on the netlist of the design as it stands (see "Synthesis by unit").
 
 | Target | Simulator and models | Check | Result |
 |---|---|---|---|
@@ -539,9 +537,9 @@ flop of the netlist from a random value, passed with the same figures.
 The block is not released. A release needs `make pnr` to finish with every net routed, no router
 DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
 no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port`,
-`srr_core_port` and `srr_lockstep_axi` meet this (see "Layout by unit"). `make synth` and
-`make gl-reset` pass on the design as it stands, and `make gl-program` on the netlist of an
-earlier RTL (see "Measured results" and "Gate-level checks").
+`srr_core_port` and `srr_lockstep_axi` meet this (see "Layout by unit"). `make synth`,
+`make gl-reset` and `make gl-program` pass on the design as it stands (see "Measured results"
+and "Gate-level checks").
 
 ## Known issues
 
@@ -566,7 +564,7 @@ as KNOWN without failing.
 | Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores and the ERR_COUNT event came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
-| Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only, and `make gl-program` on the netlist of an earlier RTL, before the in-flight table change, the held beats toward core 1, the clipped watermark and the ERR_COUNT event. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
+| Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
 | Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port`, `srr_core_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` and `srr_apb_regs` are routed with no violation and fail setup by 1.01 ns on a path through the unit from port to port and by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, no router violation after fifteen detailed routing iterations, then 111 antenna violations in repair) had not finished, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Two units (`srr_drain` and `srr_commit_if`) have not been laid out. The block is therefore not released |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer and `srr_lockstep_axi` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_drain_stop_o` or `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these is -1.010 ns in the final layout of `srr_sequencer`. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
