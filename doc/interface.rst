@@ -703,7 +703,8 @@ You change the mode, the interval and the device regions through the drain hands
 2. STATUS.DRAINED rises and the DRAINED interrupt status is set when, for every context of the
    mode, the journal is empty (see `Device loads`_), memory has returned the B response of every
    drain write, and no core port owes its core a B or R (presented, held or queued, core 1's
-   owed responses of lockstep included). ``abort`` then falls, and ``halt`` stays high.
+   owed responses of lockstep included). ``abort`` then falls, and ``halt`` stays high. A core
+   that keeps BREADY or RREADY low with a response owed keeps STATUS.DRAINED low.
 3. While STATUS.DRAINED is 1 the configuration window is open. Write CTRL, INTERVAL and the
    regions as needed. Writes to them at any other time get PSLVERR.
 4. Write COMMAND.RESUME. The block restores every core of the mode now in CTRL.MODE from its
@@ -764,8 +765,9 @@ The core must meet these bounds, which the recovery time depends on:
 * A halted core writes each beat's two registers (index 0 writes the PC) and ignores writes to x0.
 * On ``restart`` the core leaves the halted state and runs from ``restart_pc`` in the next cycle.
 * The core accepts (BREADY and RREADY high) and discards every response owed to it for requests it
-  issued before an abort. It does so while it is halted and does not wait for its restart, because
-  the block restarts it only after those responses have been taken in a drain handshake.
+  issued before an abort. After the abort of a drain wait it does so while it is halted, without
+  waiting for its restart, because the configuration window opens only once those responses have
+  been taken (see `Drain handshake and mode change`_).
 * At reset the core waits halted until its first restart.
 
 Behavior of the block
@@ -1106,7 +1108,8 @@ drain VP of a DRAIN handshake, while it is DRAINED, and while it is ESCALATED. T
 field reads DRAINING both while the context halts for the handshake, when it still runs, and
 while it waits for its drain. The cores of a context that does not run are halted and should
 issue nothing. If a request arrives on a port of such a context all the same, the port accepts it
-and answers it with no side effect, as during a rollback.
+and answers it with no side effect, as during a rollback. The answer to such a request is lost if
+the core has not taken it when the mode changes.
 
 An error of such a context that would roll back in a running context (a parity input, a commit or
 AXI request mismatch, for example) is logged and counted in ERR_COUNT and has no other effect. It
