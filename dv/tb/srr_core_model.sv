@@ -145,6 +145,16 @@ module srr_core_model
   srr_axi_ax_t inject_aw_request;
   srr_axi_w_t inject_w_request;
 
+  // Readys held low until the next abort or restart, from the halt request or at once
+  int unsigned owed_hold_requests;
+  int unsigned owed_hold_done;
+  bit owed_hold_write;
+  bit owed_hold_read;
+  bit owed_hold_at_halt;
+
+  // AWID and ARID from PC bits 5:2 instead of 0, so that neighbouring accesses differ in ID
+  bit ids_from_pc;
+
   // Ready hold and injected write state
   logic r_hold_q;
   logic b_hold_q;
@@ -156,6 +166,12 @@ module srr_core_model
   logic inject_w_valid_q;
   srr_axi_ax_t inject_aw_q;
   srr_axi_w_t inject_w_q;
+
+  // Owed-response hold: armed, holding, and the readys it holds
+  logic owed_armed_q;
+  logic owed_holding_q;
+  logic owed_write_q;
+  logic owed_read_q;
 
   // Combinational view of the current cycle
   exec_t exec;
@@ -175,11 +191,13 @@ module srr_core_model
   logic load_takes_r;
   logic retire_corrupt;
   logic inject_ready;
+  logic owed_hold;
 
   initial begin
     trace_enable = $test$plusargs("trace");
     parity_hold = 1'b0;
     flip_commit_unprotected = 1'b0;
+    ids_from_pc = 1'b0;
   end
 
   // Fetch from the instruction memory; a missing word reads as an illegal instruction
@@ -191,6 +209,10 @@ module srr_core_model
     return 32'h0000_0000;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [AxiIdWidth-1:0] request_id(logic [31:0] pc);
+    return ids_from_pc ? pc[AxiIdWidth+1:2] : '0;
+  endfunction
 
   function automatic logic [31:0] read_register(logic [4:0] index);
     if (index == 5'd0) begin
@@ -526,17 +548,23 @@ module srr_core_model
 
   // Present the current instruction or the pending request on the bus
   always_comb begin
-    exec               = execute(pc_q, insn_q);
-    issue              = !halted_q && !inflight_q && !aw_pending_q && !w_pending_q && !ar_pending_q;
-    issue              = issue && !inject_aw_valid_q && !inject_w_valid_q;
+    exec = execute(pc_q, insn_q);
+    issue = !halted_q && !inflight_q && !aw_pending_q && !w_pending_q && !ar_pending_q;
+    issue = issue && !inject_aw_valid_q && !inject_w_valid_q;
 
-    axi_req_o          = '0;
-    axi_req_o.b_ready  = !b_hold_q;
-    axi_req_o.r_ready  = !r_hold_q;
+    // The owed-response hold starts in the cycle of the halt request and ends in the cycle of an
+    // abort or restart, so that in lockstep both cores raise their readys together at the abort
+    owed_hold = (owed_holding_q || (owed_armed_q && restore_i.halt)) && !restore_i.abort &&
+        !restore_i.restart;
+
+    axi_req_o = '0;
+    axi_req_o.b_ready = !b_hold_q && !(owed_hold && owed_write_q);
+    axi_req_o.r_ready = !r_hold_q && !(owed_hold && owed_read_q);
     axi_req_o.aw.burst = AxiBurstIncr;
     axi_req_o.ar.burst = AxiBurstIncr;
     if (issue && exec.store) begin
       axi_req_o.aw_valid = 1'b1;
+      axi_req_o.aw.id    = request_id(pc_q);
       axi_req_o.aw.addr  = exec.address;
       axi_req_o.aw.size  = {1'b0, exec.funct3[1:0]};
       axi_req_o.w_valid  = 1'b1;
@@ -546,11 +574,13 @@ module srr_core_model
     end
     if (issue && exec.load) begin
       axi_req_o.ar_valid = 1'b1;
+      axi_req_o.ar.id    = request_id(pc_q);
       axi_req_o.ar.addr  = exec.address;
       axi_req_o.ar.size  = {1'b0, exec.funct3[1:0]};
     end
     if (aw_pending_q) begin
       axi_req_o.aw_valid = 1'b1;
+      axi_req_o.aw.id    = request_id(pending_q.pc);
       axi_req_o.aw.addr  = pending_q.address;
       axi_req_o.aw.size  = {1'b0, pending_q.funct3[1:0]};
     end
@@ -562,6 +592,7 @@ module srr_core_model
     end
     if (ar_pending_q) begin
       axi_req_o.ar_valid = 1'b1;
+      axi_req_o.ar.id    = request_id(pending_q.pc);
       axi_req_o.ar.addr  = pending_q.address;
       axi_req_o.ar.size  = {1'b0, pending_q.funct3[1:0]};
     end
@@ -685,6 +716,10 @@ module srr_core_model
       inject_w_valid_q <= 1'b0;
       inject_aw_q <= '0;
       inject_w_q <= '0;
+      owed_armed_q <= 1'b0;
+      owed_holding_q <= 1'b0;
+      owed_write_q <= 1'b0;
+      owed_read_q <= 1'b0;
     end else begin
       commit_q <= '0;
       parity_q <= 1'b0;
@@ -742,6 +777,20 @@ module srr_core_model
         b_hold_q <= 1'b1;
         b_hold_cycles_q <= '0;
         b_hold_length_q <= b_hold_length;
+      end
+
+      // Owed-response hold: armed by a test, held from the halt request, ended by abort or restart
+      if (restore_i.abort || restore_i.restart) begin
+        owed_armed_q   <= 1'b0;
+        owed_holding_q <= 1'b0;
+      end else if (owed_armed_q && restore_i.halt) begin
+        owed_armed_q   <= 1'b0;
+        owed_holding_q <= 1'b1;
+      end else if (owed_hold_requests != owed_hold_done) begin
+        owed_armed_q   <= owed_hold_at_halt;
+        owed_holding_q <= !owed_hold_at_halt;
+        owed_write_q   <= owed_hold_write;
+        owed_read_q    <= owed_hold_read;
       end
 
       // Latch a halt request until the core stops
@@ -904,6 +953,10 @@ module srr_core_model
       if (!b_hold_q && b_hold_requests != b_hold_done) begin
         b_hold_done <= b_hold_requests;
       end
+      if (owed_hold_requests != owed_hold_done && !restore_i.abort && !restore_i.restart &&
+          !(owed_armed_q && restore_i.halt)) begin
+        owed_hold_done <= owed_hold_requests;
+      end
       if (parity_error_o) begin
         parity_raised <= parity_raised + 1;
       end
@@ -1044,6 +1097,20 @@ module srr_core_model
     b_hold_length = cycles;
     b_hold_requests++;
   endtask
+
+  // Hold BREADY, RREADY or both low until the next abort or restart of this core. With at_halt
+  // set the hold starts in the cycle in which halt is next high, otherwise at the next edge.
+  task automatic hold_ready_until_abort(input bit write_side, input bit read_side,
+                                        input bit at_halt);
+    owed_hold_write   = write_side;
+    owed_hold_read    = read_side;
+    owed_hold_at_halt = at_halt;
+    owed_hold_requests++;
+  endtask
+
+  function automatic logic owed_hold_active();
+    return owed_hold;
+  endfunction
 
   // Present one single-beat write of its own, with no commit record, after the next instruction
   // that retires alone while no write response is owed; it stays presented until its handshakes
