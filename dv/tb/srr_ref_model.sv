@@ -185,6 +185,8 @@ module srr_ref_model
   longint unsigned recovery_deadline[NumContexts];
   context_state_e context_state[NumContexts];
   bit drain_requested;
+  bit drained_checked;
+  bit drain_abort_seen[NumCores];
   bit start_pending;
   bit resume_pending;
 
@@ -233,6 +235,8 @@ module srr_ref_model
   longint unsigned protocol_checks;
   longint unsigned parity_inputs;
   longint unsigned flags_not_running;
+  longint unsigned drain_aborts;
+  longint unsigned drained_checks;
   longint unsigned slverr_responses;
   int unsigned worst_recovery;
   int unsigned latency_min[NumLoadClasses];
@@ -303,6 +307,8 @@ module srr_ref_model
              reset_checks, protocol_checks);
     $display("  parity inputs %0d, flagged while the context did not run %0d", parity_inputs,
              flags_not_running);
+    $display("  aborts of a drain wait %0d, reads of STATUS.DRAINED checked %0d", drain_aborts,
+             drained_checks);
     $display("  drain error responses %0d", slverr_responses);
     for (int index = 0; index < NumLoadClasses - 1; index++) begin
       if (latency_count[index] != 0) begin
@@ -467,6 +473,7 @@ module srr_ref_model
     end
     parity_flags.delete();
     drain_requested = 1'b0;
+    drained_checked = 1'b0;
     start_pending   = 1'b0;
     resume_pending  = 1'b0;
 
@@ -492,6 +499,7 @@ module srr_ref_model
       beat_count[core] = 0;
       active[core] = 1'b0;
       halt_seen[core] = 1'b0;
+      drain_abort_seen[core] = 1'b0;
       for (int word = 0; word < CheckpointWords; word++) begin
         checkpoint_file[core][word] = '0;
       end
@@ -523,6 +531,24 @@ module srr_ref_model
     end
   endfunction
 
+  // STATUS.DRAINED rises only once no core port owes its core a response. The cores are halted
+  // then, so the first read that returns it still finds nothing owed.
+  function automatic void check_nothing_owed(input string when);
+    drained_checks++;
+    for (int core = 0; core < NumCores; core++) begin
+      if (expect_b[core].size() != 0 || expect_r[core].size() != 0 ||
+          core_aw_q[core].size() != 0) begin
+        fail($sformatf(
+             "%s while core%0d is owed %0d B and %0d R responses",
+             when,
+             core,
+             expect_b[core].size() + core_aw_q[core].size(),
+             expect_r[core].size()
+             ));
+      end
+    end
+  endfunction
+
   // APB: follow the configuration that decides the predictions
   function automatic void observe_apb();
     logic [11:0] addr;
@@ -535,7 +561,14 @@ module srr_ref_model
       fail($sformatf("PREADY low in the access phase to %03x", apb_req_i.paddr));
       return;
     end
-    if (!apb_req_i.pwrite || apb_rsp_i.pslverr) begin
+    if (apb_rsp_i.pslverr) begin
+      return;
+    end
+    if (!apb_req_i.pwrite) begin
+      if (apb_req_i.paddr == RegStatus && apb_rsp_i.prdata[1] && !drained_checked) begin
+        drained_checked = 1'b1;
+        check_nothing_owed("STATUS.DRAINED read 1");
+      end
       return;
     end
     addr = apb_req_i.paddr;
@@ -574,7 +607,24 @@ module srr_ref_model
         start_pending = 1'b1;
       end else if (data == CommandDrain) begin
         drain_requested = 1'b1;
+        drained_checked = 1'b0;
+        for (int core = 0; core < NumCores; core++) begin
+          drain_abort_seen[core] = 1'b0;
+        end
       end else if (data == CommandResume) begin
+        for (int core = 0; core < NumCores; core++) begin
+          if (core_restore_i[core].abort || !core_restore_i[core].halt) begin
+            fail($sformatf(
+                 "RESUME written with abort %0d and halt %0d toward core%0d",
+                 core_restore_i[core].abort,
+                 core_restore_i[core].halt,
+                 core
+                 ));
+          end
+          if (!drain_abort_seen[core]) begin
+            fail($sformatf("RESUME written, and core%0d saw no abort in its drain wait", core));
+          end
+        end
         if (mode == MODE_LOCKSTEP) begin
           for (int word = 0; word < CheckpointWords; word++) begin
             checkpoint_file[1][word] = checkpoint_file[0][word];
@@ -759,12 +809,20 @@ module srr_ref_model
     restore = core_restore_i[core];
     ctx = context_of(core);
 
-    // Abort starts a recovery
+    // Abort starts a recovery, except in the drain wait, where it only has the cores take their
+    // owed responses. The core gets no stop cycle there, so a mismatch seen just before the
+    // abort still counts.
     if (restore.abort && !restore_q[core].abort) begin
-      if (!escalated) begin
-        start_episode(ctx);
+      if (context_state[ctx] == CONTEXT_DRAINING && !episode[ctx] && !escalated) begin
+        drain_aborts++;
+        drain_abort_seen[core] = 1'b1;
+        active[core] = 1'b0;
+      end else begin
+        if (!escalated) begin
+          start_episode(ctx);
+        end
+        stop_core(core);
       end
-      stop_core(core);
     end
 
     if (episode[ctx] && core_halted_i[core]) begin
@@ -1182,6 +1240,36 @@ module srr_ref_model
     core_ax_t aw;
     request  = core_axi_req_i[core];
     response = core_axi_rsp_i[core];
+
+    // A response shown to a core answers its oldest request still owed, accepted before this cycle
+    if (response.b_valid) begin
+      if (expect_b[core].size() == 0) begin
+        fail_kind(
+            $sformatf("core%0d B unowed", core), $sformatf(
+            "B with ID %0d shown to core%0d, which has no write outstanding", response.b.id, core));
+      end else if (response.b.id != expect_b[core][0].id) begin
+        fail_kind($sformatf("core%0d B order", core), $sformatf(
+                  "B with ID %0d shown to core%0d, whose oldest write outstanding has ID %0d",
+                  response.b.id,
+                  core,
+                  expect_b[core][0].id
+                  ));
+      end
+    end
+    if (response.r_valid) begin
+      if (expect_r[core].size() == 0) begin
+        fail_kind(
+            $sformatf("core%0d R unowed", core), $sformatf(
+            "R with ID %0d shown to core%0d, which has no read outstanding", response.r.id, core));
+      end else if (response.r.id != expect_r[core][0].id) begin
+        fail_kind($sformatf("core%0d R order", core), $sformatf(
+                  "R with ID %0d shown to core%0d, whose oldest read outstanding has ID %0d",
+                  response.r.id,
+                  core,
+                  expect_r[core][0].id
+                  ));
+      end
+    end
 
     // Write halves
     if (request.aw_valid && response.aw_ready) begin
@@ -2022,6 +2110,8 @@ module srr_ref_model
     entry_serial = 0;
     reset_high_count = 0;
     worst_recovery = 0;
+    drain_aborts = 0;
+    drained_checks = 0;
     reset_request_q = 1'b0;
     for (int index = 0; index < NumLoadClasses; index++) begin
       latency_min[index]   = 0;
