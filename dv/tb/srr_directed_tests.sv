@@ -241,6 +241,7 @@ module srr_directed_tests;
     landing_vps = 0;
     landing_seen.delete();
     landing_words.delete();
+    owed_clear();
   endfunction
 
   // Turn the optional checks off and clear the monitors
@@ -251,6 +252,7 @@ module srr_directed_tests;
     track_enable = 1'b0;
     ar_mismatch_armed = 1'b0;
     steps_buffer = '0;
+    owed_ids_from_pc(1'b0);
     clear_monitor();
   endfunction
 
@@ -360,6 +362,9 @@ module srr_directed_tests;
           end
         end
       end
+
+      // Writes and B responses of both core ports
+      owed_sample(now);
 
       // Recovery time from the latest flag to the restart of the last core of the context
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
@@ -674,6 +679,7 @@ module srr_directed_tests;
   `include "srr_directed_discard.svh"
   `include "srr_directed_ports.svh"
   `include "srr_directed_counters.svh"
+  `include "srr_directed_owed.svh"
 
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
@@ -861,6 +867,14 @@ module srr_directed_tests;
       "err_count_drain_flag":
       fork
         test_err_count_drain_flag();
+      join
+      "drain_owed_lockstep_to_split":
+      fork
+        test_drain_owed(MODE_LOCKSTEP);
+      join
+      "drain_owed_split_to_lockstep":
+      fork
+        test_drain_owed(MODE_SPLIT);
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase
