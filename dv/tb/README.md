@@ -30,8 +30,9 @@ The directed tests are tasks of `srr_directed_tests`, in files included by topic
 escalation (`srr_directed_retry.svh`), device, drain and reset (`srr_directed_device.svh`),
 journal upsets (`srr_directed_upsets.svh`), the cases of the design review
 (`srr_directed_review.svh`), tag errors that meet an epoch close (`srr_directed_discard.svh`), and
-responses held by the cores and stores wider than a word (`srr_directed_ports.svh`), and the
-error counter around rollbacks (`srr_directed_counters.svh`).
+responses held by the cores and stores wider than a word (`srr_directed_ports.svh`), the
+error counter around rollbacks (`srr_directed_counters.svh`), and responses owed to the cores
+across a drain handshake and a mode change (`srr_directed_owed.svh`).
 
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
@@ -126,6 +127,8 @@ reported there with `srr_tb_top.error()`.
 | `raise_parity_error()` | Pulses the parity-error output for one cycle |
 | `hold_parity_error(bit hold)` | Keeps the parity-error output high from the next edge on while `hold` is set, as a persistent fault would |
 | `hold_read_ready(cycles)`, `hold_write_ready(cycles)` | Holds RREADY (or BREADY) low from the next edge until the next R (or B) beat has been presented for `cycles` cycles, then takes it |
+| `hold_ready_until_abort(write_side, read_side, at_halt)` | Holds BREADY (`write_side`), RREADY (`read_side`) or both low until the core's next abort or restart. With `at_halt` the hold starts in the next cycle in which `halt` is high, otherwise at the next edge. Note that a load in progress then cannot take its R, so the core cannot halt while RREADY is held. |
+| `ids_from_pc` (bit) | When set, AWID and ARID are PC bits 5:2 instead of 0, so that neighbouring accesses differ in ID |
 | `inject_write(addr, data, strb, size)` | Presents one single-beat write with no commit record after the next instruction that retires alone while no B is owed, and keeps it presented until both handshakes |
 | `register_corrupt(int index)` | The register was flipped and has not been written since |
 
@@ -145,8 +148,8 @@ Timing: one instruction per cycle. A store presents AW and W together in the cyc
 and retires at the edge where both handshakes are done. A load presents AR in its cycle and
 retires at the edge where R arrives. The core keeps RREADY and BREADY high unless a test holds
 them, and it does not wait for B. After an abort, a request already presented stays valid until
-its handshake, and any response still owed is accepted and dropped; a response still owed at
-restart is a protocol error. Halt lets the instruction of the current cycle finish and raises
+its handshake, and any response still owed is accepted and dropped while the core is halted,
+without waiting for its restart. A response still owed at restart is a protocol error. Halt lets the instruction of the current cycle finish and raises
 `halted` after it. Abort raises `halted` one cycle later and retires nothing more. Restart loads
 the PC, drops `halted` and runs.
 
@@ -201,10 +204,11 @@ context. The flag is the cycle the specification gives for a parity input (the r
 the aligned stream) or for a lockstep commit difference, whichever is latest, so an error during
 a restore restarts the count. For errors flagged inside the block (ECC, tag parity, pending-store
 check) the ports show no flag, and the count starts at the discard event, which can be a cycle
-or two after the flag. After each test it prints one `recovery:` line with the worst case, its
-context, flag and restart cycles. `make recovery` reads every log under `build/dv/run` (run
-`make top-test` or `make campaign` first) and prints the worst case over them; it fails above
-48 cycles or when no log holds a rollback.
+or two after the flag. A rollback is recognized by its discard event, not by `abort`, so the
+abort of a drain wait, which discards nothing, is not measured. After each test it prints one
+`recovery:` line with the worst case, its context, flag and restart cycles. `make recovery` reads
+every log under `build/dv/run` (run `make top-test` or `make campaign` first) and prints the worst
+case over them; it fails above 48 cycles or when no log holds a rollback.
 
 ## Memory model (`u_mem`) and peripheral (`u_periph`)
 
@@ -273,7 +277,11 @@ context does. A context restores from the cycle after the START or RESUME access
 restart of its last core, and then runs. During a DRAIN handshake it still runs while its cores
 halt. It waits for its drain from the drain VP on, which the model takes to be the first VP after
 the DRAIN write in which every core of the context is halted and no commit record of the context
-is left in the stagger line. A parity error flagged while the context runs, aborts or restores
+is left in the stagger line. The abort that the context raises in that wait is no rollback: the
+model neither times it nor expects a restore, and it only stops checking the cores' loads and the
+lockstep mirror until the restart. The first STATUS read that returns DRAINED after a DRAIN write
+fails if any core is still owed a B or R, and the RESUME write fails unless every core has seen
+the abort of its drain wait and has abort low and halt high. A parity error flagged while the context runs, aborts or restores
 must be followed within 48 cycles by the restart of the last core of the context or by an
 escalation. A parity error flagged while the context is halted after reset, waits for its drain
 or is drained is only counted, and a discard of such a context fails.
@@ -295,7 +303,9 @@ With `+bypass` the block's core ports see idle inputs, so the model sees no traf
 In every cycle out of reset the model also checks the AXI4 handshake rule on the channels the
 block drives: a valid AW, W or AR on the memory port and a valid B or R on either core port must
 stay high with an unchanged payload until its ready is high. A drop or a change counts as a model
-error. Only a core that holds RREADY or BREADY low exercises it on the core ports.
+error. Only a core that holds RREADY or BREADY low exercises it on the core ports. Every B or R
+shown to a core must also answer the oldest write or read that the core still has outstanding,
+with its ID.
 
 ## Programs and make targets
 
