@@ -50,6 +50,10 @@ and a parity input pulsed and held in every state of a context around a DRAIN ha
 split module was run beside the module it replaced, on the same random stimulus, with every output
 compared in every cycle.
 
+Row R31 is a fault of the drain handshake found in a top-level case after those reviews. Its fix
+was reviewed in the same way, from the requirements, the interface specification and the changed
+RTL, with cases worked cycle by cycle and run on copies of the top-level bench.
+
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
 make targets. The results quoted are those of the runs listed under `Runs`_.
@@ -695,6 +699,32 @@ Findings
        ``system_abort_escalate``, ``system_escalation``, ``containment``, ``restore_error``,
        ``vp_error``, ``parity_stuck`` and ``campaign_ci`` pass. ``make top-test`` as a whole and
        ``make synth`` were not run for the fix.
+   * - R31
+     - Drain handshake with B responses that a halted core has not taken. Lockstep, core 0's
+       stores with AWID 11 and 2 accepted in cycles t and t+1, B 11 shown to core 0 with BREADY
+       low and B 2 behind it, core 1's mirrored copies two cycles later, and both cores holding
+       BREADY low from the halt request on, which the core requirements allowed. STATUS.DRAINED
+       rose once the journal was empty, so CTRL.MODE could be set to split with both B's still
+       owed. The mode change flushed core 1's owed lists, and after RESUME core 1 never got the
+       B of its store 2. From split to lockstep, the B's still queued in port 1 were flushed when
+       the port was disabled, and a B held toward core 1 from split mode was shown to core 1
+       alone, so the two cores no longer saw the same inputs. No design can deliver such a B
+       after a restart into lockstep, because core 0 would be shown a B that core 1 never issued.
+     - High
+     - Fixed in the sequencer. From its drain VP until it is drained, a context raises
+       ``abort`` and the port squash of its cores, so each core takes and discards what it is
+       owed and core 1 in lockstep is answered from its owed lists. The context reports DRAINED
+       only once every core port and the lockstep unit owe nothing (``port_seq_answered_o``,
+       ``lockstep_seq_answered_o``). The core requirements now say that after the abort of a
+       drain wait a halted core takes its owed responses without waiting for its restart, and
+       the Drain handshake section says what step 2 waits for.
+     - ``drain_owed_lockstep_to_split`` and ``drain_owed_split_to_lockstep`` fail on the old RTL
+       (core 1 shown every later B one write late, STATUS.DRAINED read with two B's owed to each
+       core, and in lockstep core 1's inputs differing from core 0's) and pass with the fix.
+       ``make unit-sequencer`` checks the wait with unanswered cores in both modes, and
+       ``make unit-coreside`` the answered flags against the cores' own records. The assertions
+       ``drained_when_answered`` and ``mode_change_when_answered`` are new in the sequencer
+       checker
 
 Changes without a finding
 -------------------------
@@ -862,6 +892,27 @@ unless a run is named.
        lockstep. A double error in validated data while the context waits for its drain still
        stops the drain through the escalation term.
      - ``parity_drain_wait`` passes. ``make unit-sequencer`` passes
+   * - Drain wait for owed responses, the fix of R31 (``srr_sequencer.sv``,
+       ``srr_sequencer_context.sv``, ``srr_core_port.sv``, ``srr_lockstep_axi.sv``,
+       ``srr_top.sv``)
+     - Both cases of R31 with the cores holding BREADY until the abort of the drain wait. A
+       parity error, an AXI mismatch and a drain SLVERR during the wait (logged only, the drain
+       runs on), an escalation during the wait (abort and squash go on without a gap), and an
+       error in the drain VP cycle (no VP in an error cycle). In lockstep core 1 halting two
+       cycles after core 0, its last mirrored B arriving after the drain VP, a beat held toward
+       core 1 when the squash starts, and a B still in the stagger line then (ignored, core 1 is
+       answered once from its owed list). The squash of the wait passes to that of the drained
+       state without a gap. RESUME from lockstep to lockstep, lockstep to split and split to
+       lockstep. The answered flags are ANDs of flops into the state logic, so they add no long
+       path and no loop. The review also found that a core holding a ready low until its restart
+       now keeps the handshake from completing, and that a core that issues a request while
+       drained can lose its answer at a mode change. Both are now written in the interface
+       specification
+     - The 74 top-level runs of that time on the fix: 68 passed, and the six others passed once
+       the reference model no longer timed the abort of a drain wait as a rollback. A private test
+       of 12 handshakes that alternate the modes with BREADY held fails on the old RTL on three
+       seeds and passes on the fix. ``make unit-sequencer``, ``make unit-coreside``, ``make elab-layout`` and the Verilator
+       lint with the checkers pass
    * - Report of a closing tag that a store rewrites before its repair, the hold of insert
        landings while the note waits, and the end of an open tag report inside the abort
        (``srr_journal_repair.sv``, ``srr_journal.sv``, ``srr_journal_checker.sv``, Retry limit
