@@ -63,7 +63,6 @@ module srr_apb_regs
   localparam offset_t OffsetStTagStatus = 12'h18C;
 
   localparam logic [DataWidth-1:0] IdValue = 32'h5352_0100;
-  localparam logic [IntervalWidth-1:0] IntervalReset = IntervalWidth'(256);
   localparam logic [OccupancyWidth-1:0] WatermarkReset = OccupancyWidth'(96);
   localparam logic [RetryWidth-1:0] RetryLimitReset = RetryWidth'(3);
   localparam int unsigned WatermarkMax = JournalEntries;

@@ -46,6 +46,7 @@ package srr_pkg;
   localparam int unsigned IntervalMax = 1024;
   localparam int unsigned DeferralCycles = 8;
   localparam int unsigned RetryWidth = 4;
+  localparam logic [IntervalWidth-1:0] IntervalReset = IntervalWidth'(256);
   localparam int unsigned OccupancyWidth = SlotWidth + 1;
   localparam int unsigned NumRegions = 4;
   localparam int unsigned PageNumberWidth = AddrWidth - 12;

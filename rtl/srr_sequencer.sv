@@ -65,6 +65,8 @@ module srr_sequencer
   localparam int unsigned HaltLineDepth = StaggerCycles - 1;
 
   logic                                                 lockstep;
+  srr_mode_e                                            mode_q;
+  logic             [IntervalWidth-1:0]                 interval_q;
   logic             [  NumContexts-1:0]                 active;
   logic                                                 started_q;
   logic                                                 escalated_q;
@@ -88,6 +90,7 @@ module srr_sequencer
   // Error merge results
   logic             [  NumContexts-1:0]                 error_any;
   logic             [  NumContexts-1:0]                 error_escalate;
+  logic             [  NumContexts-1:0]                 error_escalate_request;
   logic             [  NumContexts-1:0]                 error_rollback;
   srr_error_cause_e [  NumContexts-1:0]                 error_rollback_cause;
   srr_error_t       [  NumContexts-1:0]                 error_selected;
@@ -98,10 +101,13 @@ module srr_sequencer
 
   // Context outputs
   logic             [  NumContexts-1:0]                 escalate_request;
+  logic             [  NumContexts-1:0]                 escalate_window;
+  logic             [  NumContexts-1:0]                 escalate_late;
   srr_error_cause_e [  NumContexts-1:0]                 escalate_cause;
   logic             [  NumContexts-1:0]                 rollback_start;
   logic             [  NumContexts-1:0]                 aborting;
   logic             [  NumContexts-1:0]                 abort_end;
+  logic             [  NumContexts-1:0]                 vp_ready;
   logic             [  NumContexts-1:0]                 vp;
   srr_vp_cause_e    [  NumContexts-1:0]                 vp_cause;
   logic             [  NumContexts-1:0]                 checkpoint_discard_next;
@@ -147,7 +153,21 @@ module srr_sequencer
   srr_error_t                                           error_q;
   logic                                                 error_context_q;
 
-  assign lockstep = cfg_i.mode == MODE_LOCKSTEP;
+  // Copy the mode and the interval, so that no path runs from the register block through the
+  // report routing to the VP and drain-stop outputs. Both change only in the configuration window,
+  // where the register block takes two cycles or more from the write to the next command.
+  // RETRY_LIMIT is used directly, because a write applies from the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= MODE_LOCKSTEP;
+      interval_q <= IntervalReset;
+    end else begin
+      mode_q <= cfg_i.mode;
+      interval_q <= cfg_i.interval;
+    end
+  end
+
+  assign lockstep = mode_q == MODE_LOCKSTEP;
   assign active   = lockstep ? NumContexts'(1) : '1;
 
   // Gather the inputs of each context; lockstep puts both cores in context 0
@@ -229,16 +249,19 @@ module srr_sequencer
     srr_sequencer_error_merge #(
         .NumSources(NumReports)
     ) u_error_merge (
-        .reports_i       (context_reports[ctx]),
-        .any_o           (error_any[ctx]),
-        .escalate_o      (error_escalate[ctx]),
-        .rollback_o      (error_rollback[ctx]),
-        .rollback_cause_o(error_rollback_cause[ctx]),
-        .selected_o      (error_selected[ctx]),
-        .selected_class_o(error_selected_class[ctx]),
-        .corrected_o     (error_corrected[ctx]),
-        .uncorrectable_o (error_uncorrectable[ctx]),
-        .drain_response_o(error_drain_response[ctx])
+        .reports_i           (context_reports[ctx]),
+        .started_i           (started_q),
+        .rollback_escalates_i(escalate_window[ctx]),
+        .any_o               (error_any[ctx]),
+        .escalate_o          (error_escalate[ctx]),
+        .escalate_request_o  (error_escalate_request[ctx]),
+        .rollback_o          (error_rollback[ctx]),
+        .rollback_cause_o    (error_rollback_cause[ctx]),
+        .selected_o          (error_selected[ctx]),
+        .selected_class_o    (error_selected_class[ctx]),
+        .corrected_o         (error_corrected[ctx]),
+        .uncorrectable_o     (error_uncorrectable[ctx]),
+        .drain_response_o    (error_drain_response[ctx])
     );
 
     srr_sequencer_context u_context (
@@ -246,7 +269,7 @@ module srr_sequencer
         .rst_ni                   (rst_ni),
         .active_i                 (active[ctx]),
         .lockstep_i               (lockstep),
-        .cfg_interval_i           (cfg_i.interval),
+        .cfg_interval_i           (interval_q),
         .cfg_retry_limit_i        (cfg_i.retry_limit),
         .command_i                (apb_seq_command_i),
         .commit_i                 (context_commit[ctx]),
@@ -265,15 +288,17 @@ module srr_sequencer
         .answered_i               (context_answered[ctx]),
         .restore_done_i           (checkpoint_seq_restore_done_i[ctx]),
         .restart_i                (context_restart[ctx]),
-        .error_i                  (error_any[ctx]),
         .rollback_error_i         (error_rollback[ctx]),
         .escalate_i               (escalate_now),
+        .vp_i                     (vp[ctx]),
         .escalate_request_o       (escalate_request[ctx]),
+        .escalate_window_o        (escalate_window[ctx]),
+        .escalate_late_o          (escalate_late[ctx]),
         .escalate_cause_o         (escalate_cause[ctx]),
         .rollback_start_o         (rollback_start[ctx]),
         .aborting_o               (aborting[ctx]),
         .abort_end_o              (abort_end[ctx]),
-        .vp_o                     (vp[ctx]),
+        .vp_ready_o               (vp_ready[ctx]),
         .vp_cause_o               (vp_cause[ctx]),
         .journal_discard_o        (seq_journal_discard_o[ctx]),
         .checkpoint_discard_next_o(checkpoint_discard_next[ctx]),
@@ -293,8 +318,13 @@ module srr_sequencer
     );
   end
 
-  // Escalate on an error that cannot be recovered, once the cores have been started
-  assign escalate_now = !escalated_q && ((started_q && |error_escalate) || |escalate_request);
+  // Escalate on an error that cannot be recovered, once the cores have been started, or on a
+  // rollback error that the context's retry count or trap window escalates. Every such request
+  // but a late trap in an abort comes from the merge, which has the fewest gates to the VP.
+  assign escalate_now = !escalated_q && (|error_escalate_request || |escalate_late);
+
+  // Take each offered VP while no error of its context is flagged and nothing escalates
+  assign vp = vp_ready & ~(error_any |{NumContexts{escalate_now}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,10 +422,11 @@ module srr_sequencer
   // Stop the drain in the cycle of every error flag, before the escalation is decided, so that
   // no AW reaches memory after the flag. A rollback costs the drain one cycle. A trap or SYSTEM
   // record retired during an abort escalates with no report of its own, so its request stops the
-  // drain as well. The errors of a stopped context only log, so they leave the drain running,
-  // which a parity input held high during a DRAIN handshake would otherwise block for good.
+  // drain as well. Every other escalation request comes with an error of a running context. The
+  // errors of a stopped context only log, so they leave the drain running, which a parity input
+  // held high during a DRAIN handshake would otherwise block for good.
   assign seq_drain_stop_o = escalated_q || |(error_any & ~stopped) || |error_escalate
-                            || |escalate_request;
+                            || |escalate_late;
   assign seq_reset_request_o = escalated_q;
   assign seq_apb_escalated_o = escalated_q;
   assign seq_apb_drained_o = drained_q;

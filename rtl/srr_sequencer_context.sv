@@ -26,15 +26,17 @@ module srr_sequencer_context
     input  logic                                 answered_i,
     input  logic                                 restore_done_i,
     input  logic                                 restart_i,
-    input  logic                                 error_i,
     input  logic                                 rollback_error_i,
     input  logic                                 escalate_i,
+    input  logic                                 vp_i,
     output logic                                 escalate_request_o,
+    output logic                                 escalate_window_o,
+    output logic                                 escalate_late_o,
     output srr_error_cause_e                     escalate_cause_o,
     output logic                                 rollback_start_o,
     output logic                                 aborting_o,
     output logic                                 abort_end_o,
-    output logic                                 vp_o,
+    output logic                                 vp_ready_o,
     output srr_vp_cause_e                        vp_cause_o,
     output logic                                 journal_discard_o,
     output logic                                 checkpoint_discard_next_o,
@@ -114,20 +116,23 @@ module srr_sequencer_context
   logic                            commit_release_d;
 
   logic                            live;
+  logic                            epoch_open;
   logic                            trap_now;
   logic                            interval_hit;
+  logic                            interval_reached;
+  logic                            interval_next;
   logic                            device_trigger;
   logic                            quiet;
   logic                            abort_quiet;
   logic                            drain_trigger;
   logic                            system_trigger;
   logic                            trigger;
-  logic                            conditions;
   logic                            exact_vp;
   logic                            rollback_error;
   logic                            system_window;
   logic                            window_hit;
   logic                            window_late;
+  logic                            escalate_window;
   logic                            retry_hit;
   logic                            restart_restore;
   logic                            start_abort;
@@ -137,11 +142,15 @@ module srr_sequencer_context
   logic                            checkpoint_discard_d;
 
   assign live = state_q == S_RUNNING || state_q == S_HALTING;
+  assign epoch_open = live || state_q == S_RESTORING;
   assign trap_now = commit_i.valid && (commit_i.trap || commit_i.insn[6:0] == OpcodeSystem);
 
-  // Retired instructions since the last VP, counting this cycle's commit
+  // Retired instructions since the last VP, counting this cycle's commit. The interval compare
+  // is made on the count alone, so that the commit reaches the VP through one gate.
   assign count_next = (count_q == '1) ? count_q : count_q + CountWidth'(commit_i.valid);
-  assign interval_hit = count_next >= CountWidth'(cfg_interval_i);
+  assign interval_reached = count_q >= CountWidth'(cfg_interval_i);
+  assign interval_next = (CountWidth + 1)'(count_q) + 1'b1 >= (CountWidth + 1)'(cfg_interval_i);
+  assign interval_hit = interval_reached || (commit_i.valid && interval_next);
 
   // Triggers
   assign device_trigger = (device_load_i && !device_done_q) || device_store_i;
@@ -151,11 +160,11 @@ module srr_sequencer_context
   assign trigger = force_pending_q || drain_trigger || system_trigger || device_trigger
                    || watermark_i || interval_hit;
 
-  // Take the VP when nothing of the context is still in flight and no error is flagged
-  assign conditions = queue_ready_i && insert_idle_i && !decode_busy_i && pending_empty_i
-                      && !error_i && !escalate_i;
-  assign vp_o = live && trigger && conditions;
-  assign exact_vp = vp_o && quiet;
+  // Offer the VP when nothing of the context is still in flight. The sequencer takes it unless
+  // an error is flagged.
+  assign vp_ready_o = live && trigger && queue_ready_i && insert_idle_i && !decode_busy_i
+                      && pending_empty_i;
+  assign exact_vp = vp_i && quiet;
 
   always_comb begin
     if (force_pending_q) begin
@@ -182,11 +191,14 @@ module srr_sequencer_context
   assign stopped_o = state_q == S_HALTED || state_q == S_DRAIN_WAIT || state_q == S_DRAINED;
 
   // Classify a rollback error by state, retry count and the trap window
-  assign rollback_error = rollback_error_i && (live || state_q == S_RESTORING);
-  assign window_hit = (live || state_q == S_RESTORING) && system_window;
+  assign rollback_error = rollback_error_i && epoch_open;
+  assign window_hit = epoch_open && system_window;
   assign window_late = state_q == S_ABORTING && system_window;
   assign retry_hit = retry_count_q >= cfg_retry_limit_i;
-  assign escalate_request_o = (rollback_error && (window_hit || retry_hit)) || window_late;
+  assign escalate_window = epoch_open && (system_window || retry_hit);
+  assign escalate_request_o = (rollback_error_i && escalate_window) || window_late;
+  assign escalate_window_o = escalate_window;
+  assign escalate_late_o = window_late;
   assign escalate_cause_o = (window_hit || window_late) ? ERR_SYSTEM_WINDOW : ERR_RETRY_LIMIT;
 
   // Restart a restore in place while no core of the context has been sent its restart. A
@@ -227,7 +239,7 @@ module srr_sequencer_context
         if (start_abort) begin
           state_d = S_ABORTING;
           journal_discard_d = 1'b1;
-        end else if (drain_pending_q || (trap_now && !vp_o)) begin
+        end else if (drain_pending_q || (trap_now && !vp_i)) begin
           state_d = S_HALTING;
         end
       end
@@ -280,7 +292,7 @@ module srr_sequencer_context
 
   // Interval count, cleared by the VP that includes this cycle's commit
   always_comb begin
-    if (!live || vp_o) begin
+    if (!live || vp_i) begin
       count_d = '0;
     end else begin
       count_d = count_next;
@@ -321,7 +333,7 @@ module srr_sequencer_context
     end else begin
       if (command_i.force_vp && active_i) begin
         force_pending_q <= 1'b1;
-      end else if (vp_o) begin
+      end else if (vp_i) begin
         force_pending_q <= 1'b0;
       end
       drain_pending_q <= drain_pending_d;
@@ -333,7 +345,7 @@ module srr_sequencer_context
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       system_epoch_q <= 1'b0;
-    end else if (vp_o || restore_d || !(live || state_q == S_RESTORING)) begin
+    end else if (vp_i || restore_d || !epoch_open) begin
       system_epoch_q <= 1'b0;
     end else if (system_aligned_i) begin
       system_epoch_q <= 1'b1;
@@ -344,7 +356,7 @@ module srr_sequencer_context
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       defer_count_q <= '0;
-    end else if (state_q == S_RUNNING && trigger && !vp_o) begin
+    end else if (state_q == S_RUNNING && trigger && !vp_i) begin
       if (defer_count_q != DeferWidth'(DeferralCycles)) begin
         defer_count_q <= defer_count_q + 1'b1;
       end
@@ -353,7 +365,7 @@ module srr_sequencer_context
     end
   end
 
-  assign hold_writes_next_o = state_q == S_RUNNING && state_d == S_RUNNING && trigger && !vp_o
+  assign hold_writes_next_o = state_q == S_RUNNING && state_d == S_RUNNING && trigger && !vp_i
                               && defer_count_q >= DeferWidth'(DeferralCycles - 1);
 
   // Halted cores and the empty commit line
@@ -410,7 +422,7 @@ module srr_sequencer_context
       retry_count_q <= '0;
       restore_age_q <= '0;
     end else begin
-      if (vp_o || command_i.start || command_i.resume) begin
+      if (vp_i || command_i.start || command_i.resume) begin
         retry_count_q <= '0;
       end else if ((start_abort || restart_restore) && !escalate_i && retry_count_q != '1) begin
         retry_count_q <= retry_count_q + 1'b1;
@@ -425,7 +437,7 @@ module srr_sequencer_context
       device_done_q <= 1'b0;
     end else if (!device_load_i || state_d != state_q && state_d != S_HALTING) begin
       device_done_q <= 1'b0;
-    end else if (vp_o) begin
+    end else if (vp_i) begin
       device_done_q <= 1'b1;
     end
   end

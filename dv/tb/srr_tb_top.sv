@@ -816,7 +816,7 @@ module srr_tb_top;
       if (perf_counting && !bypass && context_cores(
               ctx
           ) != '0 && u_dut.u_sequencer.g_context[ctx].u_context.live) begin
-        if (u_dut.u_sequencer.g_context[ctx].u_context.vp_o) begin
+        if (u_dut.u_sequencer.vp[ctx]) begin
           vp_taken[ctx]++;
         end else if (u_dut.u_sequencer.g_context[ctx].u_context.trigger) begin
           vp_deferred[ctx]++;
@@ -826,8 +826,7 @@ module srr_tb_top;
           if (!u_dut.u_sequencer.g_context[ctx].u_context.pending_empty_i) begin
             vp_block_pending[ctx]++;
           end
-          if (u_dut.u_sequencer.g_context[ctx].u_context.error_i ||
-              u_dut.u_sequencer.g_context[ctx].u_context.escalate_i) begin
+          if (u_dut.u_sequencer.error_any[ctx] || u_dut.u_sequencer.escalate_now) begin
             vp_block_error[ctx]++;
           end
         end

@@ -3,7 +3,8 @@
 bind srr_sequencer srr_sequencer_checker u_sequencer_checker (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .mode_i            (cfg_i.mode),
+    .mode_i            (mode_q),
+    .cfg_mode_i        (cfg_i.mode),
     .escalated_i       (escalated_q),
     .drain_stop_i      (seq_drain_stop_o),
     .vp_i              (vp),

@@ -8,6 +8,7 @@ module srr_sequencer_checker
     input logic                         clk_i,
     input logic                         rst_ni,
     input srr_mode_e                    mode_i,
+    input srr_mode_e                    cfg_mode_i,
     input logic                         escalated_i,
     input logic                         drain_stop_i,
     input logic       [NumContexts-1:0] vp_i,
@@ -242,9 +243,11 @@ module srr_sequencer_checker
       !drained_i[ctx] && !answered_i[ctx] |=> !drained_i[ctx]);
   end
 
-  // The mode changes only while no core port owes its core a response
+  // The mode that the ports use changes only while no core port owes its core a response
   mode_change_when_answered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&port_answered_i) |=> $stable(mode_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&port_answered_i) |=> $stable(
+      cfg_mode_i
+  ));
 
   // A rollback never starts with a trap or SYSTEM record still ahead in the stagger line
   rollback_not_after_lockstep_system :
