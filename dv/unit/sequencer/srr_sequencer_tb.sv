@@ -956,6 +956,47 @@ module srr_sequencer_tb;
     expect_write(RegCommand, CommandForce, 1'b1, "no commands after escalation");
   endtask
 
+  // A RETRY_LIMIT write takes effect at the end of its access phase, so an error flagged in the
+  // next cycle is judged against the new limit
+  task automatic test_retry_limit_write(input bit lower);
+    logic [31:0] data;
+    bit slverr;
+    string what;
+    what = $sformatf("retry limit %s, error in the first cycle after the write",
+                     lower ? "3 to 0" : "0 to 3");
+    $display("test: %s", what);
+    reset_block();
+    if (!lower) expect_write(RegRetryLimit, 32'd0, 1'b0, "retry limit 0");
+    start_cores(1'b0);
+    wait_cycles(4);
+
+    // Flag the report in the cycle after the access phase
+    apb_write(RegRetryLimit, lower ? 32'd0 : 32'd3, slverr);
+    check(!slverr, {what, ": write accepted"});
+    commit_error[0] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h100,
+        syndrome: 8'h5A
+    };
+    wait_cycles(1);
+    commit_error[0] = '0;
+    wait_cycles(2);
+    if (lower) begin
+      check(escalated && reset_request, {what, ": escalates"});
+      read_register(RegErrInfo, data);
+      check(data[31] && data[3:0] == ERR_RETRY_LIMIT, $sformatf(
+            "%s: logged with cause %0d, expected %0d", what, data[3:0], ERR_RETRY_LIMIT));
+    end else begin
+      check(!escalated && !reset_request, {what, ": rolls back, no escalation"});
+      wait_state(0, CTX_RUNNING, 60, what);
+      read_register(RegRbParity, data);
+      check(data == 1, $sformatf("%s: %0d parity rollbacks, expected 1", what, data));
+    end
+  endtask
+
   // An error flagged in every cycle escalates on the (RETRY_LIMIT + 1)-th counted error, at the
   // cycle of the Retry limit section for cores that halt two cycles after abort rises
   task automatic test_held_error(input bit split, input int unsigned limit);
@@ -1554,6 +1595,40 @@ module srr_sequencer_tb;
     check(!data[1] && data[0], "status running in split mode");
   endtask
 
+  // A parity report of core 1 that the commit interface registered in split mode in the access
+  // cycle of a CTRL write to lockstep reaches the sequencer in the next cycle. It belongs to a
+  // context that does not run, so it is logged and counted.
+  task automatic test_mode_change_report();
+    logic [31:0] data;
+    bit slverr;
+    $display("test: report of core 1 in the first cycle after a change to lockstep");
+    reset_block();
+    start_cores(1'b1);
+    expect_write(RegCommand, CommandDrain, 1'b0, "drain request");
+    wait_state(0, CTX_DRAINED, 40, "context 0 drained");
+    wait_state(1, CTX_DRAINED, 40, "context 1 drained");
+    expect_write(RegErrCount, 32'h0, 1'b0, "clear the error count");
+
+    apb_write(RegCtrl, 32'h0, slverr);
+    check(!slverr, "lockstep mode while drained");
+    commit_error[1] = '{
+        valid: 1'b1,
+        cause: ERR_PARITY,
+        validated: 1'b0,
+        uncorrectable: 1'b0,
+        addr: 32'h0,
+        syndrome: 8'h0
+    };
+    wait_cycles(1);
+    commit_error[1] = '0;
+    wait_cycles(2);
+    read_register(RegErrCount, data);
+    check(data == 1, $sformatf("report counted, ERR_COUNT %0d", data));
+    read_register(RegErrInfo, data);
+    check(data[31] && data[3:0] == ERR_PARITY, $sformatf("report logged, ERR_INFO 0x%08h", data));
+    check(!escalated && ctx_state[0] == CTX_DRAINED, "no other effect");
+  endtask
+
   // Keep the cores unanswered for some cycles and check in each that no waiting context is
   // drained and that STATUS.DRAINED stays low
   task automatic hold_unanswered(input string what, input logic [NumCores-1:0] pattern,
@@ -1888,6 +1963,10 @@ module srr_sequencer_tb;
       test_restore_between_restarts();
     end
     if (test_name == "all" || test_name == "retry_limit") test_retry_limit();
+    if (test_name == "all" || test_name == "retry_limit_write") begin
+      test_retry_limit_write(1'b1);
+      test_retry_limit_write(1'b0);
+    end
     if (test_name == "all" || test_name == "held_error") begin
       foreach (held_limits[index]) begin
         test_held_error(1'b0, held_limits[index]);
@@ -1930,6 +2009,7 @@ module srr_sequencer_tb;
       test_checkpoint_double(1'b1, 1'b1);
     end
     if (test_name == "all" || test_name == "drain") test_drain();
+    if (test_name == "all" || test_name == "mode_change_report") test_mode_change_report();
     if (test_name == "all" || test_name == "drain_unanswered") begin
       test_drain_unanswered(1'b0, 0);
       test_drain_unanswered(1'b1, 0);
