@@ -520,17 +520,24 @@ module srr_sequencer_tb;
   endtask
 
   // Pulse one error report of a context for one cycle
-  task automatic flag_error(input int ctx, input srr_error_cause_e cause, input bit validated,
-                            input bit uncorrectable);
-    @(negedge clk);
-    commit_error[ctx] = '{
+  function automatic srr_error_t error_report(input int ctx, input srr_error_cause_e cause,
+                                              input bit validated, input bit uncorrectable);
+    return
+    '{
         valid: 1'b1,
         cause: cause,
         validated: validated,
         uncorrectable: uncorrectable,
         addr: 32'h100 + ctx,
         syndrome: 8'h5A
-    };
+    }
+    ;
+  endfunction
+
+  task automatic flag_error(input int ctx, input srr_error_cause_e cause, input bit validated,
+                            input bit uncorrectable);
+    @(negedge clk);
+    commit_error[ctx] = error_report(ctx, cause, validated, uncorrectable);
     last_error_cycle[ctx] = cycle;
     @(negedge clk);
     commit_error[ctx] = '0;
@@ -933,14 +940,7 @@ module srr_sequencer_tb;
     flag_error(0, ERR_PARITY, 1'b0, 1'b0);
     wait_state(0, CTX_RUNNING, 60, "first rollback");
     @(negedge clk);
-    commit_error[0] = '{
-        valid: 1'b1,
-        cause: ERR_PARITY,
-        validated: 1'b0,
-        uncorrectable: 1'b0,
-        addr: 32'h100,
-        syndrome: 8'h5A
-    };
+    commit_error[0] = error_report(0, ERR_PARITY, 1'b0, 1'b0);
     #1;
     check(drain_stop && !escalated, "drain stopped in the flag cycle, before the escalation");
     @(negedge clk);
@@ -973,14 +973,7 @@ module srr_sequencer_tb;
     // Flag the report in the cycle after the access phase
     apb_write(RegRetryLimit, lower ? 32'd0 : 32'd3, slverr);
     check(!slverr, {what, ": write accepted"});
-    commit_error[0] = '{
-        valid: 1'b1,
-        cause: ERR_PARITY,
-        validated: 1'b0,
-        uncorrectable: 1'b0,
-        addr: 32'h100,
-        syndrome: 8'h5A
-    };
+    commit_error[0] = error_report(0, ERR_PARITY, 1'b0, 1'b0);
     wait_cycles(1);
     commit_error[0] = '0;
     wait_cycles(2);
