@@ -123,7 +123,11 @@ Modes
 -----
 
 The mode comes from CTRL.MODE. Software changes it only through the drain handshake, and the
-journal clears its rings when it sees the mode change.
+journal clears its rings when it sees the mode change. The journal and the sequencer act on
+registered copies of CTRL.MODE, and the sequencer on one of INTERVAL as well, which keeps the
+register block off the sequencer's paths from its reports to the VP. A copy follows the register
+one cycle later. The register block takes two cycles or more from a CTRL or INTERVAL write to the
+next command, so the copies are current when START or RESUME arrives.
 
 .. list-table:: Lockstep and split mode in the RTL
    :header-rows: 1

@@ -54,6 +54,10 @@ Row R31 is a fault of the drain handshake found in a top-level case after those 
 was reviewed in the same way, from the requirements, the interface specification and the changed
 RTL, with cases worked cycle by cycle and run on copies of the top-level bench.
 
+Row R32 comes from a review of the sequencer's copies of CTRL.MODE and INTERVAL and of its
+shorter paths from the error reports to the VP, made from the same documents, the changed RTL and
+the units that report errors, with cases worked cycle by cycle and run on the sequencer bench.
+
 Test names refer to runs of ``dv/tb/tests.list`` (``make top-test``), unit testbenches under
 ``dv/unit`` (``make unit-<name>``), the Murphi models in ``model/`` (``make model``) and the other
 make targets. The results quoted are those of the runs listed under `Runs`_.
@@ -725,6 +729,18 @@ Findings
        ``make unit-coreside`` the answered flags against the cores' own records. The assertions
        ``drained_when_answered`` and ``mode_change_when_answered`` are new in the sequencer
        checker
+   * - R32
+     - Core 1's report in the cycle of a CTRL write to lockstep. Split mode, drained, core 1's
+       parity input high in the access cycle of the write of CTRL.MODE = 0. The commit interface
+       registers the report with the mode of that cycle and hands it to context 1 in the next
+       cycle, but the sequencer routed it with the new mode, in which context 1 takes no commit
+       report, so it was neither logged nor counted. The interface specification says that an
+       error of a context that does not run is logged and counted.
+     - Low
+     - Fixed in the sequencer, which routes the reports with its registered copy of the mode,
+       one cycle behind CTRL like the units that report
+     - ``test_mode_change_report`` of ``make unit-sequencer`` fails on the old RTL (nothing
+       logged, ERR_COUNT unchanged) and passes now
 
 Changes without a finding
 -------------------------
@@ -913,6 +929,21 @@ unless a run is named.
        of 12 handshakes that alternate the modes with BREADY held fails on the old RTL on three
        seeds and passes on the fix. ``make unit-sequencer``, ``make unit-coreside``, ``make elab-layout`` and the Verilator
        lint with the checkers pass
+   * - Copies of CTRL.MODE and INTERVAL in the sequencer, and its VP and escalation decision
+       taken from the error merge's own reductions (``srr_sequencer.sv``,
+       ``srr_sequencer_context.sv``, ``srr_sequencer_error_merge.sv``)
+     - Every output of the sequencer in the cycle after a CTRL write, in both directions and
+       before the first START, with the contexts halted, drained or escalated. START or RESUME
+       after a write, with back-to-back APB transfers and a transfer in the first cycle after
+       reset (the register block needs two cycles or more from a write to the next command). A
+       first version also copied RETRY_LIMIT, which applies a write one cycle late, against the
+       Retry limit section, and gave the copies no reset. Both were changed before landing.
+       The drain stop now takes only the late trap request of a context, because every other
+       escalation request comes with an error of a context that is not stopped
+     - ``test_retry_limit_write`` of ``make unit-sequencer`` fails on the first version and
+       passes now. Yosys ``equiv_simple`` and ``equiv_induct`` prove the sequencer equal, signal
+       by signal, to the previous RTL given the same mode and interval copies.
+       ``make formal-recovery`` and ``make unit-sequencer`` pass
    * - Report of a closing tag that a store rewrites before its repair, the hold of insert
        landings while the note waits, and the end of an open tag report inside the abort
        (``srr_journal_repair.sv``, ``srr_journal.sv``, ``srr_journal_checker.sv``, Retry limit

@@ -308,8 +308,8 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 98.5% of lines (2,840 of 2,884), 97.4% of branches (1,977 of 2,030); the five cover points are hit 14 to 8,567 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
-| Cells, full size | about 55,000 (plan) | 134,348 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 22,522 | no | `make synth` |
+| Cells, full size | about 55,000 (plan) | 134,374 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 22,534 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +1.257 ns (tag repair decode to the tag check bits) | yes | `make synth` |
 | Control outputs known after a reset from unknown state, synthesized netlist | every one | 27 of 27 | yes | `make gl-reset` |
 | Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes | yes | `make gl-program` |
@@ -324,30 +324,29 @@ table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.257 ns
 adds to the second the self-test multiplexers of both comparators, tag repair, the (42,35) tag
 code, the device replay entry, the drain stop, the memory port's hold, the tag self-test, the
 close-window classing, the VP hold on an open tag error, the held B and R beats toward core 1,
-the watermark clipped to the ring size, the ERR_COUNT event and the drain wait for owed
-responses. Its worst path runs from the tag repair's decode into the tag check bits of every
+the watermark clipped to the ring size, the ERR_COUNT event, the drain wait for owed responses
+and the sequencer's copies of the mode and the interval. Its worst path runs from the tag repair's decode into the tag check bits of every
 entry.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,121 | 5,888 | 128 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,105 | 5,888 | 128 |
 | Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,937 | 1,699 | 0 |
 | Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,699 | 804 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 14,762 | 2,132 | 16 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 14,801 | 2,132 | 16 |
 | Memory port | 1,101 | 407 | 1,101 | 407 | 1,267 | 417 | 0 |
 | Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,476 | 2,062 | 0 |
 | Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,068 | 1,967 | 0 |
 | Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,965 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,212 | 234 | 0 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,215 | 246 | 0 |
 | APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,597 | 1,592 | 0 |
 | Top and reset synchronizer | 3 | 2 | 3 | 2 | 244 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,348 | 22,522 | 272 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,374 | 22,534 | 272 |
 
 The run before the drain wait for owed responses gave 134,788 cells, 22,518 flops and
-+1.054 ns on the same worst path. That change adds no flop to the RTL, and the core ports came
-out with 4 flops more. Units that it does not touch differ between the two runs by up to 1,719
-cells (drain engine -1,719, journal pipeline +1,006), because the flow's optimization does not
-give the same netlist for a changed design.
++1.054 ns on the same worst path. Units that a change does not touch can differ between two runs
+by over a thousand cells (drain engine -1,719 and journal pipeline +1,006 across that change),
+because the flow's optimization does not give the same netlist for a changed design.
 
 `make synth` also reports the worst path of three groups that start at the tag flops or end in
 the same cycle as the tag checks. All three meet the clock with more slack than the worst path.
@@ -447,16 +446,16 @@ in a layout of the whole design, which has not been run. The resizer may add hol
 its inputs directly needs about one hold buffer per input bit.
 
 The table gives the units that have been laid out to the end, each with
-`make -C syn pnr-<module> NPROC=2` (4 for the journal) on a shared 8-core machine and then
+`make -C syn pnr-<module> NPROC=2` (4 for the journal and `srr_sequencer`) on a shared 8-core machine and then
 `syn/pnr_report.sh`, and the commit whose RTL it was run from. The slack figures are the worst of
 the unit at each corner after the final report's extraction. Hold is repaired with a margin of
 0.2 ns (`HOLD_SLACK_MARGIN`). The rows are filled with fill cells alone (`FILL_CELLS` in
 `syn/config.mk`). With the platform's decap cells added, the kit's KLayout DRC (`run_drc.py` with
 `--disable_extra_rules --no_density`) found no violation in `srr_mem_port` and in
 `srr_lockstep_axi` from 127a9ad, but two violations of rule M1.b in `srr_lockstep_axi` from
-5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. The layouts of `srr_core_port`,
-`srr_lockstep_axi` and `srr_sequencer` from 2abb738 were filled with fill cells alone, and the
-KLayout DRC finds no violation in any of them. The layout of `srr_apb_regs` in the table was
+5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. The layouts of `srr_core_port` and
+`srr_lockstep_axi` from 2abb738 and of `srr_sequencer` from 6fa8dd8 were filled with fill cells
+alone, and the KLayout DRC finds no violation in any of them. The layout of `srr_apb_regs` in the table was
 filled with decap cells as well. The KLayout DRC is not part of `make pnr`. The fill step comes
 after routing and changes neither the routing nor the timing.
 
@@ -465,21 +464,21 @@ after routing and changes neither the routing nor the timing.
 | `srr_mem_port` | 4aee7d9 | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
 | `srr_core_port` | 2abb738 | 6,813 | 105,190 | 7,192 | 0 | 0 | +0.713 | +0.380 | +2.624 | +0.155 | yes |
 | `srr_lockstep_axi` | 2abb738 | 5,652 | 97,103 | 6,470 | 0 | 0 | +0.494 | +0.412 | +2.543 | +0.141 | yes |
-| `srr_sequencer` | 2abb738 | 7,160 | 80,146 | 7,817 | 0 | 0 | -1.010 | +0.477 | +1.927 | +0.183 | no |
+| `srr_sequencer` | 6fa8dd8 | 7,330 | 80,966 | 7,983 | 0 | 0 | +0.268 | +0.427 | +2.468 | +0.172 | yes |
 | `srr_apb_regs` | 0db9c91 | 16,663 | 253,878 | 16,886 | 0 | 0 | -0.089 | +0.331 | +0.507 | +0.089 | no |
 
 Cells include the hold buffers and any macros, and leave out fill cells. The RTL of every unit
-in the table is that of the present design. `srr_core_port` is laid out alone, and `srr_top` has
+in the table is that of the present design, except that `srr_apb_regs` now takes its INTERVAL
+reset value from the package, which changes none of its logic. `srr_core_port` is laid out alone, and `srr_top` has
 two of them.
 
-The worst setup path of `srr_sequencer` (total -42.6 ns) runs from `cfg_i` (CTRL.MODE) through
-the error merge and the state of context 1 to `seq_drain_stop_o` with no flop inside the unit, so
-under the port budgets it gets 40% of the period. The resizer put a chain of 13 single-fanout
-buffers (1.3 ns) on that path. Its worst path between flops has +3.29 ns. In the whole design the
-mode comes from a flop of the register block and the drain stop goes to the drain engine and the
-memory port, so the path is one of those listed under "Timing across unit boundaries" in the
-known issues. An earlier layout, from 0db9c91, failed by -0.750 ns on the path from the mode to
-`seq_checkpoint_vp_o`. The worst setup path of `srr_apb_regs` (total -0.99 ns) runs from a self-test word flop
+The worst setup path of `srr_sequencer` runs from an error report (`checkpoint_seq_error_i`)
+through the report routing, the error merge and the escalation decision to `seq_checkpoint_vp_o`
+with no flop inside the unit, so under the port budgets it gets 40% of the period. The unit takes
+CTRL.MODE and INTERVAL through flops of its own, so that the mode does not steer the routing on
+such a path. In the whole design the reports come from flops of the reporting units and the VP
+goes to the journal and the checkpoint files, so the path is one of those listed under "Timing
+across unit boundaries" in the known issues. The worst setup path of `srr_apb_regs` (total -0.99 ns) runs from a self-test word flop
 (`st_request_pattern_q`) to its output `apb_selftest_o`, which leaves 20% of the period inside
 the unit, most of it spent on the wire to the output buffer. Its worst path between flops has
 +4.42 ns.
@@ -536,7 +535,7 @@ flop of the netlist from a random value, passed with the same figures.
 The block is not released. A release needs `make pnr` to finish with every net routed, no router
 DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
 no data corruption, no hang and no missing feature. Of the layout, only `srr_mem_port`,
-`srr_core_port` and `srr_lockstep_axi` meet this (see "Layout by unit"). `make synth`,
+`srr_core_port`, `srr_lockstep_axi` and `srr_sequencer` meet this (see "Layout by unit"). `make synth`,
 `make gl-reset` and `make gl-program` pass on the design as it stands (see "Measured results"
 and "Gate-level checks").
 
@@ -560,13 +559,13 @@ as KNOWN without failing.
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
-| Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores and the ERR_COUNT event came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
+| Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores, the ERR_COUNT event, the drain wait for owed responses and the sequencer's copies of the mode and the interval came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port`, `srr_core_port` and `srr_lockstep_axi` meet every check. `srr_sequencer` and `srr_apb_regs` are routed with no violation and fail setup by 1.01 ns on a path through the unit from port to port and by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, no router violation after fifteen detailed routing iterations, then 111 antenna violations in repair) had not finished, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Two units (`srr_drain` and `srr_commit_if`) have not been laid out. The block is therefore not released |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). `srr_mem_port`, `srr_core_port`, `srr_lockstep_axi` and `srr_sequencer` meet every check. `srr_apb_regs` is routed with no violation and fails setup by 0.09 ns on a self-test output that its budget leaves 20% of the period. The journal (-0.13 ns after global routing, no router violation after fifteen detailed routing iterations, then 111 antenna violations in repair) had not finished, `srr_forward` reached -2.25 ns after global routing on a path from port to port, and `srr_checkpoint` +0.77 ns after clock tree synthesis. Two units (`srr_drain` and `srr_commit_if`) have not been laid out. The block is therefore not released |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer and `srr_lockstep_axi` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
-| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as `cfg_i` through the sequencer's error merge to `seq_drain_stop_o` or `seq_checkpoint_vp_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these is -1.010 ns in the final layout of `srr_sequencer`. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
+| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as an error report through the sequencer's error merge to `seq_checkpoint_vp_o` or `seq_drain_stop_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these has +0.268 ns in the final layout of `srr_sequencer`. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing. The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | Core-side unit test on other seeds | failing test, not run in CI | CI runs the core-side testbench with seed 1 only. With seeds 2 and 4 its case "lockstep write left out by core 1" reports a commit mismatch that it does not expect, since the cases added for the answered flags shift the random schedule and that case sets its expectation one or two cycles after the skipped write. Seed 7 failed in another way before those cases were added. Neither failure has been analysed |
 | CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The last whole `.ci/run` took 89 CPU minutes (see "CI time"), so 2 cores need at least 45 minutes of wall time. An earlier `.ci/run` took 198 CPU minutes, which on 2 cores comes to about 100 minutes, under the 120-minute limit with little margin. The top-level runs take most of it |
