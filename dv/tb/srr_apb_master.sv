@@ -29,17 +29,13 @@ module srr_apb_master
 
   assign apb_req_o = rst_ni ? request : '0;
 
-  // Run one transfer; requests change only at falling edges
-  task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                          output logic [31:0] rdata, output logic slverr);
+  // Setup and access phase of one transfer, from the falling edge the caller is at to the falling
+  // edge after its completion, where the next setup phase can follow with no idle cycle
+  task automatic phases(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                        output logic [31:0] rdata, output logic slverr);
     int unsigned waited;
-    while (busy) begin
-      @(negedge clk_i);
-    end
-    busy = 1'b1;
 
     // Setup phase
-    @(negedge clk_i);
     request.psel = 1'b1;
     request.penable = 1'b0;
     request.pwrite = write;
@@ -68,6 +64,41 @@ module srr_apb_master
       waited++;
       if (waited > TransferTimeout) begin
         $display("[%0t] ERROR: APB transfer to %03x never got PREADY", $time, addr);
+        break;
+      end
+    end
+  endtask
+
+  // Run one transfer; requests change only at falling edges
+  task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output logic slverr);
+    while (busy) begin
+      @(negedge clk_i);
+    end
+    busy = 1'b1;
+    @(negedge clk_i);
+    phases(write, addr, wdata, rdata, slverr);
+    request = '0;
+    busy = 1'b0;
+  endtask
+
+  // Run writes back to back: each setup phase falls in the cycle after the previous access
+  // phase. A reset stops the chain, and the writes not run return slverr high.
+  task automatic write_chain(input logic [11:0] addr[], input logic [31:0] data[],
+                             output logic slverr[]);
+    logic [31:0] unused;
+    slverr = new[addr.size()];
+    foreach (slverr[index]) begin
+      slverr[index] = 1'b1;
+    end
+    while (busy) begin
+      @(negedge clk_i);
+    end
+    busy = 1'b1;
+    @(negedge clk_i);
+    foreach (addr[index]) begin
+      phases(1'b1, addr[index], data[index], unused, slverr[index]);
+      if (!rst_ni) begin
         break;
       end
     end

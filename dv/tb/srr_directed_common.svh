@@ -466,6 +466,7 @@ function automatic bit has_test(input string name);
     return 1'b1;
     "err_count_split", "err_count_lockstep", "err_count_held", "err_count_drain_flag": return 1'b1;
     "drain_owed_lockstep_to_split", "drain_owed_split_to_lockstep": return 1'b1;
+    "config_mode_resume", "config_mode_start", "config_interval", "config_retry_limit": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction

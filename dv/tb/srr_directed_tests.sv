@@ -680,6 +680,7 @@ module srr_directed_tests;
   `include "srr_directed_ports.svh"
   `include "srr_directed_counters.svh"
   `include "srr_directed_owed.svh"
+  `include "srr_directed_config.svh"
 
   // Start each test in a fork of its own, so that Verilator builds it as a coroutine of its own
   task automatic run(input string name);
@@ -875,6 +876,22 @@ module srr_directed_tests;
       "drain_owed_split_to_lockstep":
       fork
         test_drain_owed(MODE_SPLIT);
+      join
+      "config_mode_resume":
+      fork
+        test_config_mode_resume();
+      join
+      "config_mode_start":
+      fork
+        test_config_mode_start();
+      join
+      "config_interval":
+      fork
+        test_config_interval();
+      join
+      "config_retry_limit":
+      fork
+        test_config_retry_limit();
       join
       default: srr_tb_top.error($sformatf("unknown directed test %s", name));
     endcase

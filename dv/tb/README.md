@@ -31,8 +31,9 @@ escalation (`srr_directed_retry.svh`), device, drain and reset (`srr_directed_de
 journal upsets (`srr_directed_upsets.svh`), the cases of the design review
 (`srr_directed_review.svh`), tag errors that meet an epoch close (`srr_directed_discard.svh`), and
 responses held by the cores and stores wider than a word (`srr_directed_ports.svh`), the
-error counter around rollbacks (`srr_directed_counters.svh`), and responses owed to the cores
-across a drain handshake and a mode change (`srr_directed_owed.svh`).
+error counter around rollbacks (`srr_directed_counters.svh`), responses owed to the cores
+across a drain handshake and a mode change (`srr_directed_owed.svh`), and configuration writes
+issued right before START, RESUME or an error with no idle APB cycle (`srr_directed_config.svh`).
 
 The package `srr_tb_pkg` (dv/tb/srr_tb_pkg.sv) holds the register offsets and fields of the
 register map, the address map below and a few testbench types. Import it where you need them.
@@ -252,7 +253,10 @@ Counters (variables): `side_effects` (every access except SCRATCH), `reads`, `wr
 
 `write(addr, data, output slverr)` and `read(addr, output data, output slverr)` run one APB4
 transfer each (PSTRB 4'b1111 on writes, PPROT 0). The master changes its outputs at falling
-edges and waits for PREADY. A transfer cut by a reset returns `slverr` high.
+edges and waits for PREADY. A transfer cut by a reset returns `slverr` high. Between two such
+calls the bus is idle for at least one cycle. `write_chain(addr[], data[], output slverr[])` runs
+writes back to back instead: each setup phase falls in the cycle after the access phase of the
+write before it. A reset stops the chain, and the writes it did not run return `slverr` high.
 
 ## Reference model port list
 
