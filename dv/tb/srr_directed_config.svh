@@ -24,7 +24,9 @@ typedef struct {
   int unsigned     commits;
 } config_epoch_t;
 
-// APB transfers and the cycle the block left reset, sampled at the rising edge like the model
+// APB transfers and the cycle the block left reset, sampled at the rising edge like the model.
+// The logs are kept only while a test of this file runs.
+bit config_armed;
 config_access_t config_accesses[$];
 longint unsigned config_setup_cycle;
 int unsigned config_high_edges;
@@ -37,7 +39,8 @@ longint unsigned config_epoch_first[NumContexts];
 config_epoch_t config_epochs[NumContexts][$];
 
 initial begin
-  config_high_edges  = 0;
+  config_armed = 1'b0;
+  config_high_edges = 0;
   config_leave_cycle = 0;
   config_setup_cycle = 0;
 end
@@ -50,6 +53,8 @@ always @(posedge srr_tb_top.clk) begin
   if (!srr_tb_top.rst_n) begin
     config_high_edges  = 0;
     config_epoch_count = '{default: 0};
+  end else if (!config_armed) begin
+    config_high_edges = 2;
   end else begin
     if (config_high_edges < 2) begin
       config_high_edges++;
@@ -90,7 +95,8 @@ always @(posedge srr_tb_top.clk) begin
   end
 end
 
-function automatic void config_clear();
+function automatic void config_clear(input bit armed);
+  config_armed = armed;
   config_accesses.delete();
   for (int ctx = 0; ctx < NumContexts; ctx++) begin
     config_epochs[ctx].delete();
@@ -326,7 +332,7 @@ task automatic test_config_mode_resume();
   string what;
   what = "config_mode_resume: t_switch and sort, CTRL.MODE then RESUME back to back";
   begin_case(what);
-  config_clear();
+  config_clear(1'b1);
   srr_tb_top.u_tests.prepare(MODE_SPLIT, "t_switch", "sort", 256);
   srr_tb_top.boot();
   srr_tb_top.wait_cycles(3000);
@@ -364,6 +370,7 @@ task automatic test_config_mode_resume();
   config_check_commit1({what, ", split phase"}, 1'b1);
   config_check_quiet(what);
   end_case(what, 0);
+  config_clear(1'b0);
 endtask
 
 // START right behind a CTRL write, in a chain that begins in the first cycle after reset: split,
@@ -379,7 +386,7 @@ task automatic test_config_mode_start();
     what = (variant == 0) ? "config_mode_start: crc and sort, CTRL.MODE split then START" :
         "config_mode_start: crc, CTRL.MODE split, then lockstep, then START";
     begin_case(what);
-    config_clear();
+    config_clear(1'b1);
     srr_tb_top.u_tests.prepare(mode, "crc", "sort", 256);
     addr = new[variant + 1];
     data = new[variant + 1];
@@ -396,6 +403,7 @@ task automatic test_config_mode_start();
     config_check_quiet(what);
     end_case(what, 0);
   end
+  config_clear(1'b0);
 endtask
 
 // Epochs of a context that began after `from` and were closed before `to` (only the first of
@@ -497,7 +505,7 @@ task automatic test_config_interval();
     what = $sformatf("config_interval: %s mode, t_spin",
                      srr_tb_top.u_tests.mode_name(srr_mode_e'(mode)));
     begin_case(what);
-    config_clear();
+    config_clear(1'b1);
     srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", intervals[0]);
     addr = new[2];
     data = new[2];
@@ -536,6 +544,7 @@ task automatic test_config_interval();
     config_check_quiet(what);
     end_case(what, 0);
   end
+  config_clear(1'b0);
 endtask
 
 // Write RETRY_LIMIT (a chain of values) so that the parity input of `core` is flagged in the cycle
@@ -613,7 +622,7 @@ task automatic test_config_retry_limit();
           names[variant]
       );
       begin_case(what);
-      config_clear();
+      config_clear(1'b1);
       srr_tb_top.u_tests.prepare(srr_mode_e'(mode), "t_spin", "t_spin", ConfigIntervalLong);
       srr_tb_top.reg_write(RegRetryLimit, (variant == 2) ? 32'd0 : 32'd3);
       srr_tb_top.boot();
@@ -666,4 +675,5 @@ task automatic test_config_retry_limit();
       end_case(what, 3);
     end
   end
+  config_clear(1'b0);
 endtask
