@@ -383,11 +383,11 @@ task automatic test_config_mode_start();
     srr_mode_e mode;
     string what;
     mode = (variant == 0) ? MODE_SPLIT : MODE_LOCKSTEP;
-    what = (variant == 0) ? "config_mode_start: crc and sort, CTRL.MODE split then START" :
-        "config_mode_start: crc, CTRL.MODE split, then lockstep, then START";
+    what = (variant == 0) ? "config_mode_start: t_switch, CTRL.MODE split then START" :
+        "config_mode_start: t_switch, CTRL.MODE split, then lockstep, then START";
     begin_case(what);
     config_clear(1'b1);
-    srr_tb_top.u_tests.prepare(mode, "crc", "sort", 256);
+    srr_tb_top.u_tests.prepare(mode, "t_switch", "t_switch", 256);
     addr = new[variant + 1];
     data = new[variant + 1];
     addr[0] = RegCtrl;
@@ -582,19 +582,19 @@ task automatic config_limit_with_error(input string what, input int core,
 endtask
 
 // One error that must roll back, then a short run
-task automatic config_rollback(input string what, input int core);
+task automatic config_rollback(input string what, input int core, output bit rolled);
   longint unsigned flag_cycle;
   @(negedge srr_tb_top.clk);
   parity_now(core, flag_cycle);
-  config_rollback_seen(what);
+  config_rollback_seen(what, rolled);
 endtask
 
 // The error just flagged rolls back: the context restarts and nothing escalates
-task automatic config_rollback_seen(input string what);
+task automatic config_rollback_seen(input string what, output bit rolled);
   bit restarted;
   wait_restart(0, 200, restarted);
-  srr_tb_top.u_tests.check(restarted && !srr_tb_top.reset_request, {
-                           what, ": the error did not roll back"});
+  rolled = restarted && !srr_tb_top.reset_request;
+  srr_tb_top.u_tests.check(rolled, {what, ": the error did not roll back"});
   srr_tb_top.wait_cycles(10);
 endtask
 
@@ -610,6 +610,7 @@ task automatic test_config_retry_limit();
       int unsigned vps;
       bit seen;
       bit escalated;
+      bit rolled;
       logic [31:0] count;
       logic [31:0] limits[];
       string what;
@@ -633,7 +634,7 @@ task automatic test_config_retry_limit();
 
       if (variant < 2) begin
         if (variant == 1) begin
-          config_rollback({what, ", first error"}, core);
+          config_rollback({what, ", first error"}, core, rolled);
         end
         clear_error_log();
         limits = new[1];
@@ -655,17 +656,27 @@ task automatic test_config_retry_limit();
         continue;
       end
 
-      // Three rollbacks of one epoch, the first and the last right behind a write
+      // Three rollbacks of one epoch, the first and the last right behind a write. An escalation
+      // ends the case.
       limits = new[1];
       limits[0] = 32'd3;
       config_limit_with_error({what, ", first error"}, core, limits);
-      config_rollback_seen({what, ", first error"});
-      config_rollback({what, ", second error"}, core);
-      limits = new[2];
-      limits[0] = 32'd0;
-      limits[1] = 32'd3;
-      config_limit_with_error({what, ", third error"}, core, limits);
-      config_rollback_seen({what, ", third error"});
+      config_rollback_seen({what, ", first error"}, rolled);
+      if (rolled) begin
+        config_rollback({what, ", second error"}, core, rolled);
+      end
+      if (rolled) begin
+        limits = new[2];
+        limits[0] = 32'd0;
+        limits[1] = 32'd3;
+        config_limit_with_error({what, ", third error"}, core, limits);
+        config_rollback_seen({what, ", third error"}, rolled);
+      end
+      if (!rolled) begin
+        end_case(what, 0);
+        srr_tb_top.reset();
+        continue;
+      end
       srr_tb_top.u_tests.check(vp_cycles[0].size() == vps, {what, ": a VP came between the errors"
                                });
       srr_tb_top.u_tests.finish_program();
