@@ -89,12 +89,12 @@ it has none), so the runs differ from one another but every CI run repeats them 
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
-`.ci/run` passed on a clean clone of commit 82bfc38 with an empty `HOME`: lint and elaboration
+`.ci/run` passed on a clean clone of commit 843500d with an empty `HOME`: lint and elaboration
 clean, the ten unit testbenches passing (the journal and tag self-test benches at both depths),
-all 76 top-level runs passing with no known failure, the ten proofs passing and every cover of
+all 80 top-level runs passing with no known failure, the ten proofs passing and every cover of
 their five cover tasks reached, the coverage above its targets, and all 30 mutant rows killed.
-It took 12 minutes 51 seconds of wall time and 89 minutes of CPU time (85 user, 4 system) on an
-8-core machine with little other work. Later commits change only the README.
+It took 18 minutes 58 seconds of wall time and 109 minutes of CPU time (105 user, 4 system) on
+an 8-core machine with little other work. Later commits change only the README.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -129,8 +129,8 @@ process takes more CPU time than on an idle machine, and repeated runs differ by
 
 | Work | CPU time | Measured by |
 |---|---:|---|
-| Whole `.ci/run`, 8-core machine with little other work | 89 min, 12 min 51 s wall | `time .ci/run` on a clean clone of 82bfc38 with an empty `HOME` |
-| Top-level runs, all 76, in that `.ci/run` | 50 min | the times `make top-test` printed |
+| Whole `.ci/run`, 8-core machine with little other work | 109 min, 18 min 58 s wall | `time .ci/run` on a clean clone of 843500d with an empty `HOME` |
+| Top-level runs, all 80, in that `.ci/run` | 61 min | the times `make top-test` printed |
 | Lint | 0.8 min | `make lint` under `/usr/bin/time`, earlier measurement |
 | Elaboration at both sizes | 0.3 min | `make elab` under `/usr/bin/time`, earlier measurement |
 | Ten unit testbenches, build and run | 10.8 min | `make unit-<name>` under `/usr/bin/time`, one unit at a time |
@@ -301,12 +301,12 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Commit-rate loss, split, interval 256, each core one store in four instructions to consecutive words, 20-cycle write latency, 8 writes outstanding | under 2% | 0.00% (both cores). The drain packs the consecutive words into 4-beat bursts. Eight writes of about 20 cycles carry at most about 0.4 single-beat writes per cycle, less than the 0.5 stores per cycle of the two cores, so in split mode stores that share no burst lose about a quarter of the commit rate with any design | yes | `make perf` |
 | Load latency, AR to R handshake, journal sources only | none | 6 to 11 cycles by source class (table in `doc/interface.rst`) | | `make perf` |
 | Drain rate, sequential addresses, 20-cycle write latency, 8 outstanding | none | 0.988 (lockstep), 0.995 (split) beats per cycle | | `make unit-drain` |
-| Recovery, error flag to restart of the last core, top level | 48 cycles | 26 cycles, worst of 362 rollbacks in the 32 top-level runs with rollbacks of that `.ci/run` (in `campaign_ci`, flag from the commit compare). An earlier run of the 16 shards of `make campaign` with the top-level runs of its time gave the same worst over 5,893 rollbacks | yes | `make recovery` after `make top-test` or `make campaign` |
+| Recovery, error flag to restart of the last core, top level | 48 cycles | 26 cycles, worst of 370 rollbacks in the 33 top-level runs with rollbacks of that `.ci/run` (in `campaign_ci`, flag from the commit compare). An earlier run of the 16 shards of `make campaign` with the top-level runs of its time gave the same worst over 5,893 rollbacks | yes | `make recovery` after `make top-test` or `make campaign` |
 | Recovery, error flag at the last restore beat to restart | 48 cycles | 22 (lockstep), 20 (split) | yes | `make unit-sequencer` |
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end and passing their own outcome checks: 7,746 corrected, 5,570 rolled back, 6,684 escalated, 0 masked, 0 missed, and 6,594 more upsets dead and not counted. Run on the RTL of commit 5a6331b, before the in-flight table change and the fix of R30 | yes | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | 61 min wall on 8 cores shared with a `.ci/run` and other builds | | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
-| RTL line and branch coverage over the top-level runs | 90% each | 98.5% of lines (2,840 of 2,884), 97.4% of branches (1,977 of 2,030); the five cover points are hit 14 to 8,567 times | yes | `make coverage` |
+| RTL line and branch coverage over the top-level runs | 90% each | 98.5% of lines (2,846 of 2,890), 97.4% of branches (1,981 of 2,034); the five cover points are hit 14 to 8,569 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 134,374 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 22,534 | no | `make synth` |
@@ -568,7 +568,7 @@ as KNOWN without failing.
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as an error report through the sequencer's error merge to `seq_checkpoint_vp_o` or `seq_drain_stop_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these has +0.268 ns in the final layout of `srr_sequencer`. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing. The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | Core-side unit test on other seeds | failing test, not run in CI | CI runs the core-side testbench with seed 1 only. With seeds 2 and 4 its case "lockstep write left out by core 1" reports a commit mismatch that it does not expect, since the cases added for the answered flags shift the random schedule and that case sets its expectation one or two cycles after the skipped write. Seed 7 failed in another way before those cases were added. Neither failure has been analysed |
-| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The last whole `.ci/run` took 89 CPU minutes (see "CI time"), so 2 cores need at least 45 minutes of wall time. An earlier `.ci/run` took 198 CPU minutes, which on 2 cores comes to about 100 minutes, under the 120-minute limit with little margin. The top-level runs take most of it |
+| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The last whole `.ci/run` took 109 CPU minutes (see "CI time"), so 2 cores need at least 55 minutes of wall time. An earlier `.ci/run` took 198 CPU minutes, which on 2 cores comes to about 100 minutes, under the 120-minute limit with little margin. The top-level runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
