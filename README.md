@@ -130,6 +130,7 @@ process takes more CPU time than on an idle machine, and repeated runs differ by
 | Work | CPU time | Measured by |
 |---|---:|---|
 | Whole `.ci/run`, 8-core machine with little other work | 109 min, 18 min 58 s wall | `time .ci/run` on a clean clone of 843500d with an empty `HOME` |
+| Whole `.ci/run`, 2 cores (`taskset -c 0,1`, `nproc` 2) on the same machine | 100 min, 50 min 27 s wall | `time .ci/run` on a clean clone of 3deca06 with an empty `HOME`, passing |
 | Top-level runs, all 80, in that `.ci/run` | 61 min | the times `make top-test` printed |
 | Lint | 0.8 min | `make lint` under `/usr/bin/time`, earlier measurement |
 | Elaboration at both sizes | 0.3 min | `make elab` under `/usr/bin/time`, earlier measurement |
@@ -150,7 +151,8 @@ checks for a force on every read of such a signal. Compiling the fast code of th
 instead of `-Os` shortened its C++ build to 11.8 CPU minutes, but `matmul_lockstep` then took
 51 s instead of 37 s, so the bench stays at `-Os`.
 
-No whole `.ci/run` has been timed on 2 cores. The other rows were measured one target at a time
+The 2-core `.ci/run` of the table ran with the two cores to itself, with the other six busy
+only for its first minutes. The other rows were measured one target at a time
 before the random initial state and the journal bench at depth 32 came in, and add up to about
 160 CPU minutes. The coverage merge has not been timed.
 
@@ -568,7 +570,6 @@ as KNOWN without failing.
 | Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as an error report through the sequencer's error merge to `seq_checkpoint_vp_o` or `seq_drain_stop_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these has +0.268 ns in the final layout of `srr_sequencer`. The path of `srr_forward` from `journal_rings_i` to `forward_port_device_addr_o` has no flop inside the unit, so its budget leaves it 40% of the period, and it was -2.25 ns after global routing. The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | Core-side unit test on other seeds | failing test, not run in CI | CI runs the core-side testbench with seed 1 only. With seeds 2 and 4 its case "lockstep write left out by core 1" reports a commit mismatch that it does not expect, since the cases added for the answered flags shift the random schedule and that case sets its expectation one or two cycles after the skipped write. Seed 7 failed in another way before those cases were added. Neither failure has been analysed |
-| CI time on 2 cores | not measured | No `.ci/run` has been timed on 2 cores. The last whole `.ci/run` took 109 CPU minutes (see "CI time"), so 2 cores need at least 55 minutes of wall time. An earlier `.ci/run` took 198 CPU minutes, which on 2 cores comes to about 100 minutes, under the 120-minute limit with little margin. The top-level runs take most of it |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
 
 ## Repository
