@@ -151,8 +151,8 @@ checks for a force on every read of such a signal. Compiling the fast code of th
 instead of `-Os` shortened its C++ build to 11.8 CPU minutes, but `matmul_lockstep` then took
 51 s instead of 37 s, so the bench stays at `-Os`.
 
-The 2-core `.ci/run` of the table ran with the two cores to itself, with the other six busy
-only for its first minutes. The other rows were measured one target at a time
+The 2-core `.ci/run` of the table ran alone on its two cores, with no other build on the
+machine. The other rows were measured one target at a time
 before the random initial state and the journal bench at depth 32 came in, and add up to about
 160 CPU minutes. The coverage merge has not been timed.
 
