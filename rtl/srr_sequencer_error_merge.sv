@@ -42,11 +42,6 @@ module srr_sequencer_error_merge
           && (reports_i[source].uncorrectable || reports_i[source].cause == ERR_JOURNAL_STATE);
       report_rollback[source] = reports_i[source].valid && !reports_i[source].uncorrectable
           && reports_i[source].cause != ERR_JOURNAL_STATE && !reports_i[source].validated;
-      report_corrected[source] = reports_i[source].valid && !reports_i[source].uncorrectable
-          && reports_i[source].validated
-          && (reports_i[source].cause == ERR_JOURNAL_SINGLE
-              || reports_i[source].cause == ERR_CHECKPOINT_ECC
-              || reports_i[source].cause == ERR_TAG_PARITY);
       report_uncorrectable[source] = reports_i[source].valid && reports_i[source].uncorrectable;
       report_drain_response[source] = reports_i[source].valid
           && reports_i[source].cause == ERR_DRAIN_RESPONSE;
@@ -60,6 +55,11 @@ module srr_sequencer_error_merge
       end else begin
         report_class[source] = ClassNone;
       end
+
+      report_corrected[source] = report_class[source] == ClassLog
+          && (reports_i[source].cause == ERR_JOURNAL_SINGLE
+              || reports_i[source].cause == ERR_CHECKPOINT_ECC
+              || reports_i[source].cause == ERR_TAG_PARITY);
     end
   end
 
