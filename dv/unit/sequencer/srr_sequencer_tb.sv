@@ -1604,14 +1604,7 @@ module srr_sequencer_tb;
 
     apb_write(RegCtrl, 32'h0, slverr);
     check(!slverr, "lockstep mode while drained");
-    commit_error[1] = '{
-        valid: 1'b1,
-        cause: ERR_PARITY,
-        validated: 1'b0,
-        uncorrectable: 1'b0,
-        addr: 32'h0,
-        syndrome: 8'h0
-    };
+    commit_error[1] = error_report(1, ERR_PARITY, 1'b0, 1'b0);
     wait_cycles(1);
     commit_error[1] = '0;
     wait_cycles(2);
