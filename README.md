@@ -89,11 +89,11 @@ it has none), so the runs differ from one another but every CI run repeats them 
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
-`.ci/run` passed on a clean clone of commit 843500d with an empty `HOME`: lint and elaboration
+`.ci/run` passed on a clean clone of commit d3194cc with an empty `HOME`: lint and elaboration
 clean, the ten unit testbenches passing (the journal and tag self-test benches at both depths),
 all 80 top-level runs passing with no known failure, the ten proofs passing and every cover of
 their five cover tasks reached, the coverage above its targets, and all 30 mutant rows killed.
-It took 18 minutes 58 seconds of wall time and 109 minutes of CPU time (105 user, 4 system) on
+It took 20 minutes 8 seconds of wall time and 108 minutes of CPU time (104 user, 4 system) on
 an 8-core machine with little other work. Later commits change only the README.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
@@ -129,9 +129,9 @@ process takes more CPU time than on an idle machine, and repeated runs differ by
 
 | Work | CPU time | Measured by |
 |---|---:|---|
-| Whole `.ci/run`, 8-core machine with little other work | 109 min, 18 min 58 s wall | `time .ci/run` on a clean clone of 843500d with an empty `HOME` |
+| Whole `.ci/run`, 8-core machine with little other work | 108 min, 20 min 8 s wall | `time .ci/run` on a clean clone of d3194cc with an empty `HOME` |
 | Whole `.ci/run`, 2 cores (`taskset -c 0,1`, `nproc` 2) on the same machine | 100 min, 50 min 27 s wall | `time .ci/run` on a clean clone of 3deca06 with an empty `HOME`, passing |
-| Top-level runs, all 80, in that `.ci/run` | 61 min | the times `make top-test` printed |
+| Top-level runs, all 80, in that `.ci/run` | 59 min | the times `make top-test` printed |
 | Lint | 0.8 min | `make lint` under `/usr/bin/time`, earlier measurement |
 | Elaboration at both sizes | 0.3 min | `make elab` under `/usr/bin/time`, earlier measurement |
 | Ten unit testbenches, build and run | 10.8 min | `make unit-<name>` under `/usr/bin/time`, one unit at a time |
