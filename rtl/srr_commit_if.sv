@@ -207,14 +207,15 @@ module srr_commit_if
     );
   end
 
-  // Report the queues of each context
+  // Report the queues of each context. A store that fails its check keeps its queue from reading
+  // empty, so that no VP validates that store in the cycle before its error is registered.
   always_comb begin
     commit_seq_pending_empty_o = '1;
     if (lockstep) begin
-      commit_seq_pending_empty_o[0] = &pending_empty;
+      commit_seq_pending_empty_o[0] = &pending_empty && !(|pending_check_error);
     end else begin
       for (int core = 0; core < NumCores; core++) begin
-        commit_seq_pending_empty_o[core] = pending_empty[core];
+        commit_seq_pending_empty_o[core] = pending_empty[core] && !pending_check_error[core];
       end
     end
   end

@@ -33,17 +33,14 @@ module srr_commit_pending_queue
   srr_store_record_t                    head;
   srr_word_t                            lane_mask;
   logic                                 head_match;
-  logic                                 push_match;
   logic                                 pop;
   logic                                 pop_stored;
   logic                                 write;
 
-  // Compare the stored head and the record pushed in this cycle apart, so that the pushed
-  // record, which arrives late, passes only its own comparator and the last gates of the check.
-  // An empty queue checks the commit against the pushed record.
+  // Take the head, or the record pushed in this cycle when the queue is empty
   assign stored         = (count_q != '0);
   assign head_available = stored || push_i;
-  assign head           = storage_q[read_pointer_q];
+  assign head           = stored ? storage_q[read_pointer_q] : push_record_i;
 
   // Compare word address, strobes and the enabled bytes
   for (genvar lane = 0; lane < StrbWidth; lane++) begin : g_lane
@@ -52,15 +49,11 @@ module srr_commit_pending_queue
 
   assign head_match = (head.addr[AddrWidth-1:2] == commit_word_addr_i) &&
       (head.strb == commit_strb_i) && (((head.data ^ commit_data_i) & lane_mask) == '0);
-  assign push_match = (push_record_i.addr[AddrWidth-1:2] == commit_word_addr_i) &&
-      (push_record_i.strb == commit_strb_i) &&
-      (((push_record_i.data ^ commit_data_i) & lane_mask) == '0);
 
   assign pop = commit_store_i && head_available && !flush_i;
   assign pop_stored = pop && stored;
   assign write = push_i && !flush_i && !(pop && !stored);
-  assign check_error_o = commit_store_i && !flush_i &&
-      (stored ? !head_match : !(push_i && push_match));
+  assign check_error_o = commit_store_i && !flush_i && !(head_available && head_match);
   assign overflow_o = write && !pop_stored && (count_q == CountWidth'(Depth));
 
   always_comb begin
@@ -72,19 +65,7 @@ module srr_commit_pending_queue
     end
   end
 
-  // Read empty only when no check fails, so that no VP validates a failed store in the cycle
-  // before its error is registered. The match of the pushed record comes last, as it is late.
-  always_comb begin
-    if (flush_i) begin
-      empty_o = 1'b1;
-    end else if (stored) begin
-      empty_o = (count_next == '0) && !(commit_store_i && !head_match);
-    end else if (push_i) begin
-      empty_o = commit_store_i && push_match;
-    end else begin
-      empty_o = !commit_store_i;
-    end
-  end
+  assign empty_o = flush_i || (count_next == '0);
 
   // Advance pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin

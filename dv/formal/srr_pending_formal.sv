@@ -113,7 +113,6 @@ module srr_pending_formal
   `SRR_PROVE(pending_count_bound, clk_i, rst_ni, count_q <= CountWidth'(Depth))
   `SRR_PROVE(pending_no_overflow, clk_i, rst_ni, !overflow_o)
   `SRR_PROVE(pending_empty, clk_i, rst_ni && !flush_i && !check_error_o, empty_o == (count_d == '0))
-  `SRR_PROVE(pending_error_not_empty, clk_i, rst_ni && check_error_o, !empty_o)
   `SRR_PROVE(pending_no_record, clk_i, rst_ni && commit_store_i && !flush_i && !stored && !push,
              check_error_o)
   `SRR_PROVE(pending_marked_match, clk_i, rst_ni && commit_store_i && !flush_i && head_marked,

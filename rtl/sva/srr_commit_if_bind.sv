@@ -12,5 +12,7 @@ bind srr_commit_if srr_commit_if_checker u_commit_if_checker (
     .commit_seq_error_o         (commit_seq_error_o),
     .core_squash                (core_squash),
     .pending_overflow           (pending_overflow),
+    .pending_check_error        (pending_check_error),
+    .commit_seq_pending_empty_o (commit_seq_pending_empty_o),
     .commit_seq_system_retired_o(commit_seq_system_retired_o)
 );

@@ -14,6 +14,8 @@ module srr_commit_if_checker
     input srr_error_t  [NumContexts-1:0] commit_seq_error_o,
     input logic        [   NumCores-1:0] core_squash,
     input logic        [   NumCores-1:0] pending_overflow,
+    input logic        [   NumCores-1:0] pending_check_error,
+    input logic        [NumContexts-1:0] commit_seq_pending_empty_o,
     input logic        [   NumCores-1:0] commit_seq_system_retired_o
 );
 
@@ -120,6 +122,13 @@ module srr_commit_if_checker
         seq_commit_squash_i[context_index] && (!report_lockstep || context_index == 0) |=>
         !commit_seq_error_o[context_index].valid
         || commit_seq_error_o[context_index].cause == ERR_PARITY);
+  end
+
+  // A failed store check keeps its context from reading empty
+  for (genvar core = 0; core < NumCores; core++) begin : g_check_not_empty
+    assert_failed_check_not_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_check_error[core] |-> !commit_seq_pending_empty_o[lockstep ? 0 : core]);
   end
 
   assert_no_second_context_in_lockstep :
