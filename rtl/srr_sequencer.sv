@@ -135,6 +135,7 @@ module srr_sequencer
   logic             [     NumCores-1:0]                 port_squash_q;
   logic             [     NumCores-1:0]                 port_squash_d;
   logic             [     NumCores-1:0]                 port_context_idle;
+  logic             [     NumCores-1:0]                 port_idle_q;
   logic             [  NumContexts-1:0]                 forward_squash_q;
   logic             [  NumContexts-1:0]                 forward_squash_d;
 
@@ -439,7 +440,19 @@ module srr_sequencer
     end
   end
 
-  assign seq_port_squash_o = port_squash_q | port_context_idle;
+  // Keep the squash of an idle port until its own core restarts, as after a rollback. START and
+  // RESUME end the idle state some 20 cycles before the restart, and a request taken in the
+  // command's cycle must still be answered by the port. In lockstep port 1 would otherwise count
+  // as disabled and drop the read that it owes core 1.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_idle_q <= '1;
+    end else begin
+      port_idle_q <= port_context_idle | (port_idle_q & ~core_restart_i);
+    end
+  end
+
+  assign seq_port_squash_o = port_squash_q | port_idle_q | port_context_idle;
   assign seq_forward_squash_o = forward_squash_q;
   // Stop the drain in the cycle of every error flag, before the escalation is decided, so that
   // no AW reaches memory after the flag. A rollback costs the drain one cycle. A trap or SYSTEM
