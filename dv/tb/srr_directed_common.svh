@@ -467,7 +467,8 @@ function automatic bit has_test(input string name);
     "err_count_split", "err_count_lockstep", "err_count_held", "err_count_drain_flag": return 1'b1;
     "drain_owed_lockstep_to_split", "drain_owed_split_to_lockstep": return 1'b1;
     "config_mode_resume", "config_mode_start", "config_interval", "config_retry_limit": return 1'b1;
-    "region_resume", "region_replay", "idle_requests", "resume_load", "selftest_timing":
+    "region_resume", "region_replay", "idle_requests", "resume_load", "start_load",
+          "selftest_timing":
     return 1'b1;
     default: return 1'b0;
   endcase

@@ -630,6 +630,7 @@ localparam logic [31:0] IdlePlain = 32'h9000_3000;
 localparam int IdleFifoStore = 0;
 localparam int IdleSequenceLoad = 1;
 localparam int IdlePlainStore = 2;
+localparam int IdlePlainLoad = 3;
 localparam int unsigned IdleDrainLatency = 150;
 localparam int unsigned IdleWaitLimit = 20000;
 
@@ -676,8 +677,13 @@ function automatic string idle_kind_name(input int kind);
   case (kind)
     IdleFifoStore: return "FIFO store";
     IdleSequenceLoad: return "SEQUENCE load";
+    IdlePlainLoad: return "plain load";
     default: return "plain store";
   endcase
+endfunction
+
+function automatic bit idle_kind_load(input int kind);
+  return kind == IdleSequenceLoad || kind == IdlePlainLoad;
 endfunction
 
 // One request on a taken port, presented now (just after a falling edge), and its answer; checks
@@ -704,13 +710,19 @@ task automatic idle_request(input string what, input int core, input int kind);
                                    beats, last_error);
       done = beats == 1 && !last_error;
     end
+    // First word of the data region of the core's program
+    IdlePlainLoad: begin
+      srr_tb_top.u_tests.core_read(core, srr_tb_top.golden_start[srr_tb_top.program_of(core)], 8'd0,
+                                   3'd2, data, resp, beats, last_error);
+      done = beats == 1 && !last_error;
+    end
     default: begin
       srr_tb_top.u_tests.core_write(core, IdlePlain + 32'(4 * core), 8'd0, 3'd2,
                                     32'h5A5A_0000 + 32'(core), 4'hF, resp, done);
     end
   endcase
   answered = srr_tb_top.cycle - 1;
-  if (kind == IdleSequenceLoad) begin
+  if (idle_kind_load(kind)) begin
     accepted = idle_ar_cycle[core];
   end else begin
     accepted = (idle_aw_cycle[core] > idle_w_cycle[core]) ? idle_aw_cycle[core] : idle_w_cycle[core];
@@ -977,6 +989,42 @@ task automatic test_resume_load();
     kinds = '{IdleSequenceLoad, IdleSequenceLoad};
     idle_requests_now({what, ", RESUME"}, ports, kinds, CommandResume);
     srr_tb_top.u_tests.finish_program();
+    rollbacks(total);
+    srr_tb_top.u_tests.check(total == 0, $sformatf("%s: %0d rollbacks", what, total));
+    srr_tb_top.u_tests.check(
+        srr_tb_top.u_periph.side_effects == 0 && srr_tb_top.u_periph.reads == 0, {
+        what, ": a load reached the peripheral"});
+    end_case(what, 0);
+  end
+  config_clear(1'b0);
+endtask
+
+// A plain load of the data region and a SEQUENCE load that core 1 presents in the access phase of
+// START in lockstep, one per reset: accepted at once, answered before core 1 restarts, and no
+// device read
+task automatic test_start_load();
+  int loads[2];
+  loads = '{IdlePlainLoad, IdleSequenceLoad};
+  foreach (loads[index]) begin
+    logic [31:0] total;
+    int kinds[NumCores];
+    string what;
+    what = $sformatf("start_load: lockstep mode, %s", idle_kind_name(loads[index]));
+    begin_case(what);
+    config_clear(1'b1);
+    srr_tb_top.u_tests.prepare(MODE_LOCKSTEP, "t_fill", "t_fill", 256);
+    srr_tb_top.u_periph.clear_counters();
+    srr_tb_top.configure();
+    srr_tb_top.u_core1.load_hex(srr_tb_top.program_file[0]);
+
+    // Present the load with START
+    kinds = '{loads[index], loads[index]};
+    idle_requests_now({what, ", START"}, 2'b10, kinds, CommandStart);
+
+    // Run the program to its end
+    srr_tb_top.u_tests.finish_program();
+    srr_tb_top.u_tests.check(restarts[1] != 0, {
+                             what, ": case not reached, core1 was never restarted"});
     rollbacks(total);
     srr_tb_top.u_tests.check(total == 0, $sformatf("%s: %0d rollbacks", what, total));
     srr_tb_top.u_tests.check(

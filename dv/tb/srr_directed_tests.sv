@@ -910,6 +910,10 @@ module srr_directed_tests;
       fork
         test_resume_load();
       join
+      "start_load":
+      fork
+        test_start_load();
+      join
       "selftest_timing":
       fork
         test_selftest_timing();
