@@ -168,9 +168,11 @@ ports are squashed in either mode.
 While a lockstep context recovers, the mirror first pays core 1 the responses it still owes, and
 port 1 then answers core 1 until its restart, so that each core gets answers to the requests it
 made. The same happens while the context is halted, drained or escalated, because the sequencer
-squashes both ports for as long as its context state (``seq_apb_ctx_state_o``) shows one of these
-states. A request presented in the first cycle after reset is therefore taken one edge later and
-answered with no side effect by the port of its own core.
+squashes both ports from the cycle in which its context state (``seq_apb_ctx_state_o``) shows one
+of these states until each core's own restart. START and RESUME change the state some 20 cycles
+before the restart, so a request taken in the access phase of the command is still answered by
+the port of its own core. A request presented in the first cycle after reset is likewise taken
+one edge later and answered with no side effect by the port of its own core.
 
 The queues of core 1's owed responses also run while the mirror holds. A mirrored B or R reaches
 core 1 only if its ID is that of core 1's oldest owed write or read. A core 1 that leaves core 0's
