@@ -311,11 +311,11 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
 | RTL line and branch coverage over the top-level runs | 90% each | 98.6% of lines (2,971 of 3,012), 97.6% of branches (2,035 of 2,086); the five cover points are hit 17 to 8,572 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
-| Cells, full size | about 55,000 (plan) | 137,718 | no | `make synth` |
-| Flops, full size | about 16,500 (plan) | 23,388 | no | `make synth` |
+| Cells, full size | about 55,000 (plan) | 137,532 | no | `make synth` |
+| Flops, full size | about 16,500 (plan) | 23,390 | no | `make synth` |
 | Worst setup slack, slow corner, before placement | 0 or more | +1.370 ns (tag repair decode to the tag check bits) | yes | `make synth` |
-| Control outputs known after a reset from unknown state, synthesized netlist | every one | 27 of 27 | yes | `make gl-reset` |
-| Top-level program run on the synthesized netlist | passes | `sort_lockstep` passes | yes | `make gl-program` |
+| Control outputs known after a reset from unknown state, synthesized netlist of commit 6a3f37b | every one | 27 of 27 | yes | `make gl-reset` |
+| Top-level program run on the synthesized netlist of commit 6a3f37b | passes | `sort_lockstep` passes | yes | `make gl-program` |
 
 ### Synthesis by unit
 
@@ -323,42 +323,42 @@ The same properties are concurrent assertions in these bound checkers, listed in
 the local counts of every kept module to its unit by instance path. It fails if the units do not
 sum to the design's totals, or on negative setup slack. Clock gates count as cells. The table
 gives three `make synth` runs at full size: before and after the area changes listed below the
-table (+1.949 ns and +1.979 ns of slack), and the design as it stands (+1.257 ns). The last run
-adds to the second the self-test multiplexers of both comparators, tag repair, the (42,35) tag
-code, the device replay entry, the drain stop, the memory port's hold, the tag self-test, the
-close-window classing, the VP hold on an open tag error, the held B and R beats toward core 1,
-the watermark clipped to the ring size, the ERR_COUNT event, the drain wait for owed responses
-and the sequencer's copies of the mode and the interval. Its worst path runs from the tag repair's decode into the tag check bits of every
-entry.
+table (+1.949 ns and +1.979 ns of slack), and the present design, the RTL of commit 6a3f37b
+(+1.370 ns). The last run adds to the second the self-test multiplexers of both comparators, tag
+repair, the (42,35) tag code, the device replay entry, the drain stop, the memory port's hold,
+the tag self-test, the close-window classing, the VP hold on an open tag error, the held B and R
+beats toward core 1, the watermark clipped to the ring size, the ERR_COUNT event, the drain wait
+for owed responses, the mode copies of the sequencer, forwarding and the commit interface, the
+self-test copies of the register block and the glue of `srr_top` moved into the sequencer and the
+commit interface. Its worst path runs from the tag repair's decode into the tag check bits of
+every entry.
 
 | Unit | Cells before | Flops before | Cells after | Flops after | Cells now | Flops now | Clock gates now |
 |---|---:|---:|---:|---:|---:|---:|---:|
-| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 34,105 | 5,888 | 128 |
-| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,937 | 1,699 | 0 |
-| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,699 | 804 | 0 |
-| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 14,801 | 2,132 | 16 |
+| Journal tag array | 34,147 | 5,120 | 32,008 | 5,120 | 33,929 | 5,888 | 128 |
+| Journal pipeline and banks | 13,611 | 1,392 | 13,407 | 1,392 | 18,058 | 1,699 | 0 |
+| Load forwarding | 13,369 | 1,259 | 10,546 | 792 | 10,484 | 833 | 0 |
+| Drain engine | 16,814 | 2,132 | 12,308 | 2,132 | 16,421 | 2,132 | 16 |
 | Memory port | 1,101 | 407 | 1,101 | 407 | 1,267 | 417 | 0 |
-| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,476 | 2,062 | 0 |
-| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,068 | 1,967 | 0 |
-| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,965 | 5,725 | 128 |
-| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,215 | 246 | 0 |
-| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 11,597 | 1,592 | 0 |
-| Top and reset synchronizer | 3 | 2 | 3 | 2 | 244 | 2 | 0 |
-| Total | 127,123 | 21,397 | 117,125 | 20,930 | 134,374 | 22,534 | 272 |
+| Core ports and lockstep mirror | 11,431 | 1,863 | 11,481 | 1,863 | 12,484 | 2,062 | 0 |
+| Commit interface | 6,656 | 1,967 | 6,656 | 1,967 | 7,445 | 1,968 | 0 |
+| Register checkpoint | 17,087 | 5,725 | 17,087 | 5,725 | 17,961 | 5,725 | 128 |
+| Recovery sequencer | 5,052 | 273 | 4,676 | 273 | 5,297 | 248 | 0 |
+| APB registers | 7,852 | 1,257 | 7,852 | 1,257 | 14,182 | 2,416 | 0 |
+| Top and reset synchronizer | 3 | 2 | 3 | 2 | 4 | 2 | 0 |
+| Total | 127,123 | 21,397 | 117,125 | 20,930 | 137,532 | 23,390 | 272 |
 
-The run before the drain wait for owed responses gave 134,788 cells, 22,518 flops and
-+1.054 ns on the same worst path. Units that a change does not touch can differ between two runs
-by over a thousand cells (drain engine -1,719 and journal pipeline +1,006 across that change),
-because the flow's optimization does not give the same netlist for a changed design.
+Units that a change does not touch can differ between two runs by over a thousand cells, because
+the flow's optimization does not give the same netlist for a changed design.
 
 `make synth` also reports the worst path of three groups that start at the tag flops or end in
 the same cycle as the tag checks. All three meet the clock with more slack than the worst path.
 
 | Path group | Path | Worst setup slack |
 |---|---|---:|
-| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its held log report (`hold_q`) | +3.487 ns |
-| `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.468 ns |
-| `tag_check_inflight` | A tag field flop, its tag check, the tag error reduction and the intake pick and accept of the journal into a flop of the in-flight store table (`valid_q`) | +4.644 ns |
+| `open_tag_vp_hold` | A tag field flop, its tag check, the open-error reduction of its bank and the journal's decode-busy report, then the sequencer's context logic into its held log report (`hold_q`) | +2.753 ns |
+| `tag_selftest_write` | The tag self-test's write flop, the field multiplexer, the field encoder and the check-bit XOR into a tag check-bit flop | +4.461 ns |
+| `tag_check_inflight` | A tag field flop, its tag check, the tag error reduction and the intake pick and accept of the journal into a flop of the in-flight store table (`valid_q`) | +4.736 ns |
 
 The in-flight table writes the picked request, its age and its merge state into its lowest free
 entry in every cycle, and only the valid bit waits for the accept. An entry's fields are read
@@ -366,14 +366,6 @@ only while it is valid, and `a_base_entry_valid` in `srr_journal_checker` checks
 read by index. The last group is still the journal's worst path in layout: -0.13 ns after global
 routing at `JournalDepth=32` (see "Layout by unit"), into the in-flight compare of the picked
 word.
-
-A later `make synth` of the present design, with the register block's self-test copies, the
-mode copies of forwarding and the commit interface and the glue of `srr_top` moved into the
-sequencer and the commit interface, gives 137,718 cells, 23,388 flops and +1.370 ns on the same
-worst path. Its units are journal tag array 33,944, journal pipeline and banks 18,059, register
-checkpoint 17,961, drain engine 16,368, APB registers 14,210 (2,416 flops), core ports and
-lockstep mirror 12,484, load forwarding 10,484, commit interface 7,458, recovery sequencer 5,479,
-memory port 1,267, and top and reset synchronizer 4 cells.
 
 These changes removed logic that carried no function. No feature or check was dropped.
 
@@ -408,7 +400,7 @@ The units that stay far above the plan do so for these reasons:
 ### Layout by unit
 
 The design is far past the 40,000 cells at which a layout may run at a reduced size or unit by
-unit. Synthesis at `JournalDepth=32` gives 95,011 cells, and an earlier layout of the whole
+unit. Synthesis at `JournalDepth=32` gives 97,877 cells, and an earlier layout of the whole
 design at that depth did not finish routing on 2 cores, so `make pnr` lays the design out one
 unit at a time at `JournalDepth=32`. Every unit uses the same `syn/config.mk` and
 `syn/constraint.sdc`. `SRR_UNIT` selects the module that is the top of a run and `PNR_UNITS`
@@ -419,29 +411,29 @@ unit with `make -C syn pnr-<module> BUILD=<folder>`. Besides routing and slack, 
 a unit in which a data port lacks either a minimum or a maximum delay in the constraints as the
 flow applied them (`syn/final_summary.tcl`).
 
-Cells and flops per unit at `JournalDepth=32` come from the hierarchical synthesis of the whole
-design at that depth (the flow's `synth` step with `SRR_JOURNAL_DEPTH=32`, summed by
-`syn/synth_report.sh`). `make synth SYNTH_DEPTH=32` runs the same step and adds the timing, which
-was not run here.
+Cells and flops per unit at `JournalDepth=32` come from `make synth SYNTH_DEPTH=32` on the RTL of
+commit 6a3f37b, which hierarchically synthesizes the whole design at that depth, sums the units
+with `syn/synth_report.sh` and gives +1.737 ns of setup slack at the slow corner before
+placement.
 
 | Unit | Module | Cells | Flops |
 |---|---|---:|---:|
-| Journal (tag array, pipeline and both banks) | `srr_journal` | 22,312 | 3,027 |
-| Register checkpoint | `srr_checkpoint` | 17,901 | 5,725 |
-| Core ports and lockstep mirror | 2 x `srr_core_port`, `srr_lockstep_axi` | 12,513 | 2,011 |
-| APB registers | `srr_apb_regs` | 11,493 | 1,592 |
-| Drain engine | `srr_drain` | 9,471 | 2,128 |
-| Load forwarding | `srr_forward` | 7,250 | 800 |
-| Commit interface | `srr_commit_if` | 7,028 | 1,967 |
-| Recovery sequencer | `srr_sequencer` | 5,533 | 275 |
-| Memory port | `srr_mem_port` | 1,267 | 417 |
-| Top and reset synchronizer | `srr_top`, `srr_reset_sync` | 243 | 2 |
-| Total | | 95,011 | 17,944 |
+| Journal (tag array, pipeline and both banks) | `srr_journal` | 21,760 | 3,061 |
+| Register checkpoint | `srr_checkpoint` | 17,971 | 5,725 |
+| APB registers | `srr_apb_regs` | 14,093 | 2,416 |
+| Core ports and lockstep mirror | 2 x `srr_core_port`, `srr_lockstep_axi` | 12,497 | 2,062 |
+| Drain engine | `srr_drain` | 9,392 | 2,128 |
+| Load forwarding | `srr_forward` | 8,112 | 829 |
+| Commit interface | `srr_commit_if` | 7,445 | 1,968 |
+| Recovery sequencer | `srr_sequencer` | 5,327 | 248 |
+| Memory port | `srr_mem_port` | 1,276 | 417 |
+| Top and reset synchronizer | `srr_top`, `srr_reset_sync` | 4 | 2 |
+| Total | | 97,877 | 18,856 |
 
 The journal unit holds both banks, and each bank is one RM_IHPSG13_1P_64x64_c2_bm_bist macro.
 At a depth of 32 a bank has 16 rows, and `srr_ram_1p` uses the low 16 rows of the 64-word macro
 (the upper address bits are 0). The BIST inputs are tied inactive and `A_DLY` is tied high. The
-journal core is 1,260 by 1,360 um, wide enough for a 784 um macro and its 40 um halo. The macro
+journal core is 1,260 by 1,960 um, wide enough for a 784 um macro and its 40 um halo. The macro
 placer puts the macros at the top and bottom edges, so the journal's 2,739 pins are kept to the
 left and right edges. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` have
 1,400 to 2,600 pins and are sized by a core utilization of 25%, and the other units by 45%.
@@ -481,20 +473,20 @@ after routing and changes neither the routing nor the timing.
 | `srr_mem_port` | 4aee7d9 | 2,400 | 48,227 | 2,586 | 0 | 0 | +2.876 | +0.380 | +3.486 | +0.172 | yes |
 | `srr_core_port` | 2abb738 | 6,813 | 105,190 | 7,192 | 0 | 0 | +0.713 | +0.380 | +2.624 | +0.155 | yes |
 | `srr_lockstep_axi` | 2abb738 | 5,652 | 97,103 | 6,470 | 0 | 0 | +0.494 | +0.412 | +2.543 | +0.141 | yes |
-| `srr_sequencer` | e1f18e2 | 7,136 | 79,160 | 7,800 | 0 | 0 | +0.325 | +0.455 | +2.492 | +0.164 | yes |
+| `srr_sequencer` | 6a3f37b | 7,224 | 80,318 | 7,881 | 0 | 0 | +0.327 | +0.441 | +2.500 | +0.146 | yes |
 | `srr_reset_sync` | 3ee1b9f | 12 | 229 | 14 | 0 | 0 | +5.984 | +0.780 | +6.592 | +0.186 | yes |
 | `srr_apb_regs` | 9898b0e | 20,018 | 323,767 | 20,226 | 0 | 0 | +0.028 | +0.356 | +0.571 | +0.164 | yes |
 | `srr_checkpoint` | 78fed6e | 26,557 | 549,926 | 26,617 | 0 | 0 | +0.735 | +0.582 | +2.755 | +0.171 | yes |
 | `srr_drain` | 78fed6e | 15,326 | 276,700 | 16,275 | 0 | 0 | +0.253 | +0.533 | +2.820 | +0.145 | yes |
-| `srr_commit_if` | 78fed6e | 13,304 | 250,977 | 14,170 | 0 | 0 | +0.288 | +0.408 | +2.463 | +0.166 | earlier RTL |
+| `srr_commit_if` | 6a3f37b | 14,049 | 255,957 | 14,872 | 0 | 0 | +0.329 | +0.396 | +2.487 | +0.148 | yes |
 
 Cells include the hold buffers and any macros, and leave out fill cells. The RTL of every unit
-in the table is that of the present design, except `srr_commit_if`, which has since taken a
-registered copy of CTRL.MODE and the selection of the aligned commit stream for each core port
-from `srr_top`. Its layout has not been run again since. `srr_core_port` is laid out alone, and
-`srr_top` has two of them. Every run in the table was made before the port-delay check was
-added to `syn/pnr_report.sh`, so their reports have no port-delay line. Each layout's port
-delays come from the same `syn/constraint.sdc`, which sets both on every data port.
+in the table is that of the present design. `srr_core_port` is laid out alone, and `srr_top` has
+two of them. The layouts of `srr_sequencer` and `srr_commit_if` report every data port with both
+a minimum and a maximum delay (1,413 and 1,876 ports). The other runs were made before the
+port-delay check was added to `syn/pnr_report.sh`, so their reports have no port-delay line.
+Each layout's port delays come from the same `syn/constraint.sdc`, which sets both on every data
+port.
 
 `srr_reset_sync` is constrained like every other unit, with its reset input timed as a data
 input. Its layout therefore checks the path between its two flops, the path from the second flop
@@ -503,9 +495,9 @@ In the system the release of `rst_ni` is asynchronous, and the synchronizer is t
 release close to a clock edge, so the recovery and removal checks stand for no real path. The hold repair put a delay cell on `rst_ni` for the
 removal check and one on `rst_no`.
 
-The worst setup path of `srr_sequencer` runs from an error report (`forward_seq_error_i`)
-through the report routing, the error merge and the escalation decision to `seq_checkpoint_vp_o`
-with no flop inside the unit, so under the port budgets it gets 40% of the period. The unit takes
+The worst setup path of `srr_sequencer` runs from an error report (`lockstep_seq_error_i`)
+through the error merge of context 0 and the VP decision to `seq_journal_validate_o` with no flop
+inside the unit, so under the port budgets it gets 40% of the period. The unit takes
 CTRL.MODE and INTERVAL through flops of its own, so that the mode does not steer the routing on
 such a path. In the whole design the reports come from flops of the reporting units and the VP
 goes to the journal and the checkpoint files, so the path is one of those listed under "Timing
@@ -527,7 +519,7 @@ Two units did not finish.
   setup slack was -0.13 ns after global routing, from a tag flop through its check encoder, the
   tag error reduction and the intake pick into `match_q`, and the first two detailed routing
   iterations left 60,085 and 38,356 violations, nearly all shorts and spacing faults on Metal2,
-  in two hours on 3 threads. On the floorplan in `syn/config.mk` now (a 1,940 um tall
+  in two hours on 3 threads. On the floorplan in `syn/config.mk` now (a 1,960 um tall
   core, pins on Metal3 and Metal5, repair to a 0.2 ns margin) global routing ended at +0.12 ns
   with no failing endpoint, and the first detailed routing iteration left 64,092 violations. That
   run was stopped there, so the journal has no routed result. A third run with a placement
@@ -548,7 +540,7 @@ Two units did not finish.
 Two targets outside CI simulate the netlist that `make synth` writes (`1_2_yosys.v` in the flow's
 results folder). `GL_NETLIST` names another netlist. Both targets fail when the netlist is
 missing, so you must run `make synth` first. Both simulations are zero-delay. Both pass with the
-figures below on the netlist of the design as it stands (see "Synthesis by unit").
+figures below on the full-size netlist of the RTL of commit 6a3f37b (see "Synthesis by unit").
 
 | Target | Simulator and models | Check | Result |
 |---|---|---|---|
@@ -565,10 +557,10 @@ Verilator cannot read the PDK's cell models, which are built from primitives, so
 from the Liberty file through Yosys (`read_liberty`). Yosys leaves out the clock gate
 `sg13g2_lgcp_1`, whose function is a state table, so `dv/gl/sg13g2_lgcp_1.v` gives that table's
 latch and AND gate. On an 8-core machine with a load average near 25, the build of
-`make gl-program` took 31 minutes in Verilator (560 CPU seconds) and about 20 minutes of C++
-compilation with 2 jobs, and the run took 300 seconds (134 CPU seconds). The same simulator run
-by hand with `+verilator+rand+reset+2 +verilator+seed+7`, which starts every
-flop of the netlist from a random value, passed with the same figures.
+`make gl-program` once took 31 minutes in Verilator (560 CPU seconds) and about 20 minutes of C++
+compilation with 2 jobs. On the netlist of commit 6a3f37b the run took 46 seconds (43 CPU
+seconds). An earlier netlist, run by hand with `+verilator+rand+reset+2 +verilator+seed+7`, which
+starts every flop of the netlist from a random value, passed with the same figures.
 
 ## Release status
 
@@ -576,21 +568,19 @@ The block is not released. A release needs `make pnr` to finish with every net r
 DRC violation and no negative setup or hold slack at both corners, and a known-issues list with
 no data corruption, no hang and no missing feature. Of the layout, `srr_mem_port`,
 `srr_core_port`, `srr_lockstep_axi`, `srr_sequencer`, `srr_apb_regs`, `srr_reset_sync`,
-`srr_checkpoint` and `srr_drain` meet this, `srr_commit_if` met it on its previous RTL, and the
-journal and `srr_forward` do not (see "Layout by unit"). `make synth`,
-`make gl-reset` pass on the design as it stands, and `make gl-program` passed on the netlist
-before the last RTL changes (see "Measured results" and "Gate-level checks").
+`srr_checkpoint`, `srr_drain` and `srr_commit_if` meet this, and the journal and `srr_forward` do
+not (see "Layout by unit"). `make synth`, `make gl-reset` and `make gl-program` pass on the present
+RTL (see "Measured results" and "Gate-level checks").
 
 ## Known issues
 
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
-The failing top-level runs are also in `dv/tb/known_failures.list`, which `make test` reports
-as KNOWN without failing.
+A failing top-level run is also listed in `dv/tb/known_failures.list`, which `make test` reports
+as KNOWN without failing. No run is listed there now.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Cells 137,718 and flops 23,388 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Core 1 load at RESUME in lockstep (`resume_load`) | failing test, data integrity | In lockstep a SEQUENCE load that core 1 presents in the access phase of COMMAND.RESUME is accepted at once but answered 5 cycles after core 1's restart, so core 1 is owed a read at its restart and is shown an R that core 0 was not shown. Split mode answers the same request in 2 cycles, and a FIFO store in the same cycle passes. The run stays in the test list and is listed in `dv/tb/known_failures.list`. The cause has not been traced |
+| Cells 137,532 and flops 23,390 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
 | Timing changes without review | not reviewed | The self-test copies of `srr_apb_regs`, the mode copies of `srr_forward` and `srr_commit_if`, the registered decode verdicts of forwarding, and the port squash and port stream selection moved out of `srr_top` have had no independent review. Yosys equivalence checks of `srr_apb_regs` and `srr_forward` against their earlier RTL passed (given equal mode copies), and the full top-level suite of `.ci/run` passes on them |
 | Changes made after the last review | reviewed, runs incomplete | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts was logged ahead of the rollback's own report, which the longer lockstep abort made more likely. The sequencer now logs in flag order, and `abort_log_first` passes. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr`. The note of a closing tag rewritten before its repair, with the landing hold that goes with it, was reviewed on its own with `make unit-journal` and `tag_rewrite_close` and showed no failing case. Two later changes have had no review of their own: the fix of R30 (one held report slot in the sequencer) and the in-flight table that writes the picked request into its lowest free entry in every cycle The held B and R beats toward core 1, the lockstep size check of core 1's stores, the watermark clipped to the ring size and the ERR_COUNT event came later again. A review of them read their RTL and checkers against the specification and worked cases cycle by cycle, with no simulation. It found that a held beat could take a beat of port 1 with it, or take an owed response of a new request, across a mode change, and that the pause of `assert_mirror_delay` and `assert_mirror_responses` in `srr_lockstep_axi_checker` could last for the rest of a run. Both are fixed and tested in `make unit-coreside`, and the fix has had no review of its own. The drain wait for owed responses (R31) came last. Its own review worked its cases cycle by cycle and ran them on copies of the top-level bench, and found no RTL fault (see `doc/design_review.rst`) |
 | Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
@@ -603,13 +593,13 @@ as KNOWN without failing.
 | Load lanes behind a write of undecided ring | limit | Every memory write carries ID 0. When both rings hold the same words, the reference model keeps every ring assignment of the outstanding writes that fits the beats so far, until a later beat or write decides. A load lane whose newest byte lies in an entry that only some of those assignments have freed is not checked, because the block may already read that byte from memory |
 | Journal ownership with a wrapped ring (`make formal-journal_wrap`) | bounded proof short of a case | Only `journal_wrap` reaches a store that lands in a slot freed after its ring wrapped, at cycle 15 of 16, and only in split mode with core 1 silent and no loads. The full split environment and lockstep are proved to 13 cycles, where no ring has wrapped. For those the case is checked only by `srr_journal_owner_checker` and `a_one_open_per_word` in simulation, and the pointers by the unbounded `ring` proof |
 | Drain proof depth (`make formal-drain_lockstep`, `make formal-drain_split`) | bounded proof | The proofs check 13 cycles in lockstep and 14 in split mode, which reaches the free of a burst in each. They reach a beat from a ring position past the end of the ring, because the rings start at any position, but not a slot used again after its free. abc pdr and k-induction did not close them (see "Proofs"). `make formal-sim` checks the same properties on random stimulus |
-| Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b. The in-flight table change, the fix of R30, the held B and R beats toward core 1, the watermark clipped to the ring size, the lockstep size check of core 1's stores, the ERR_COUNT event, the drain wait for owed responses and the sequencer's copies of the mode and the interval came after it, and the campaign has not been run on them. `campaign_ci` of `make test` runs on every commit |
+| Campaign after the last RTL changes | not run | `make campaign` ran on the RTL of commit 5a6331b, and has not been run on any RTL change after it. `campaign_ci` of `make test` runs on every commit |
 | Report of a rollback dropped behind another context's held report | not tested | By the Error log section the log keeps only the first report in flag order, so a rollback of one context whose report comes while the other context's report is held logs nothing, even when it later escalates through its own SYSTEM record. No test places this case |
 | Second of two tag rewrite notes | limit of the checker | `a_rewrite_reported` follows one landing over a failing closing tag at a time, so the report of a second note right behind the first is checked only by the journal testbench's own count |
 | Gate-level checks | limit | `make gl-reset` and `make gl-program` have been run on the full-size netlist of `make synth` only. No layout netlist has been simulated. Both are zero-delay, so they say nothing about timing, and the Verilator run takes its cells from the Liberty functions rather than the PDK's Verilog models. One program run is made on the netlist, with no checker, cover point or upset |
-| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Nine of its eleven units meet every check in their last layout: `srr_mem_port`, `srr_core_port`, `srr_lockstep_axi`, `srr_sequencer`, `srr_reset_sync`, `srr_apb_regs`, `srr_checkpoint` and `srr_drain` on the present RTL, and `srr_commit_if` on the RTL before its mode copy and stream selection, which has not been laid out again. The journal has no routed result: detailed routing leaves over 60,000 Metal2 violations after its first iteration and had not converged in two hours, and its best figure is +0.12 ns after global routing on the present floorplan. `srr_forward` reaches -0.24 ns after detailed placement on a port-to-port path and has not been laid out to the end. `make pnr` therefore fails, and the block is not released. No `make pnr` of all units together has been run on the present design |
+| Layout (`make pnr`) | not met, not finished | `make pnr` lays the design out unit by unit at `JournalDepth=32` (see "Layout by unit"). Nine of its eleven units meet every check in their last layout, on the present RTL: `srr_mem_port`, `srr_core_port`, `srr_lockstep_axi`, `srr_sequencer`, `srr_reset_sync`, `srr_apb_regs`, `srr_checkpoint`, `srr_drain` and `srr_commit_if`. The journal has no routed result: detailed routing leaves over 60,000 Metal2 violations after its first iteration and had not converged in two hours, and its best figure is +0.12 ns after global routing on the present floorplan. `srr_forward` reaches -0.24 ns after detailed placement on a port-to-port path and has not been laid out to the end. `make pnr` therefore fails, and the block is not released. No `make pnr` of all units together has been run on the present design |
 | Unit dies sized by utilization | weakness found in layout | A unit that is small for its interface gets a die too short for its pins: at 45% `srr_forward` could not place its 2,544 pins, and the first detailed routing iteration of `srr_sequencer` left 6,013 violations. `srr_sequencer`, `srr_lockstep_axi`, `srr_forward` and `srr_drain` now use 25%, at which the sequencer, `srr_lockstep_axi` and `srr_drain` route with no violation. Such units need a die sized by their pins, or grouping with the unit on the other side of the wide interface (the journal with forwarding and the drain engine would keep the 1,472-bit tag bus inside one layout, at about 39,000 cells) |
-| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as an error report through the sequencer's error merge to `seq_checkpoint_vp_o` or `seq_drain_stop_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the first of these has +0.325 ns in the final layout of `srr_sequencer`. Port-to-port paths of `srr_forward` have 40% of the period under their budgets, and the worst of them was -0.24 ns after detailed placement. The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
+| Timing across unit boundaries | not checked | A unit layout times its ports against fixed budgets (30% of the period outside the unit, 20% and 10% for self-test ports). A path with logic on both sides of a boundary, such as an error report through the sequencer's error merge to `seq_journal_validate_o`, `seq_checkpoint_vp_o` or `seq_drain_stop_o`, is timed only in a layout of the whole design, which has not been run. Under its budget the worst of these has +0.327 ns in the final layout of `srr_sequencer`. Port-to-port paths of `srr_forward` have 40% of the period under their budgets, and the worst of them was -0.24 ns after detailed placement. The net from the reset synchronizer of `srr_top` to the reset inputs of the units lies outside every unit layout and is timed in no run. Each unit times its own reset input against the 30% input budget, and `make synth` leaves the synchronizer's paths out because the net is not yet buffered there |
 | Journal unit test on other seeds | failing test, not run in CI | CI runs the journal testbench with seed 1 only. With seeds 2 to 9 it failed at depth 32 on seeds 2, 3, 6, 7, 8 and 9, and at depth 128 on seeds 3, 7 and 9. Seeds 2 and 8 stop only on the check that every pipeline situation was reached. At depth 32, seeds 3, 7 and 9 were traced to the testbench sequencer and ports acting within two cycles of a discard that the journal held back behind an epoch close (a VP on seed 3, a new store of the discarded context on seeds 7 and 9). The block cannot receive this, because the sequencer aborts the context for at least two cycles and its port answers the context itself until the restart (Recovery section). Seeds 3 and 7 stop on the same assertion in the same cycle at depth 128. The depth-128 failure of seed 9 and the space check that fails on seed 6 have not been traced |
 | Core-side unit test on other seeds | failing test, not run in CI | CI runs the core-side testbench with seed 1 only. With seeds 2 and 4 its case "lockstep write left out by core 1" reports a commit mismatch that it does not expect, since the cases added for the answered flags shift the random schedule and that case sets its expectation one or two cycles after the skipped write. Seed 7 failed in another way before those cases were added. Neither failure has been analysed |
 | Mutant script length | missed target | `scripts/mutants.py` is 289 lines against the aim of about 200. The rest is the fixed operator list, the unit shares, the waiver limit and the check of rows proved equivalent |
