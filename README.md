@@ -463,8 +463,8 @@ the unit at each corner after the final report's extraction. Hold is repaired wi
 `--disable_extra_rules --no_density`) found no violation in `srr_mem_port` and in
 `srr_lockstep_axi` from 127a9ad, but two violations of rule M1.b in `srr_lockstep_axi` from
 5f25d49, each where a `sg13g2_decap_4` abuts a `sg13g2_and2_1`. The layouts of `srr_core_port` and
-`srr_lockstep_axi` from 2abb738 and of `srr_sequencer` from 6fa8dd8 were filled with fill cells
-alone, and the KLayout DRC finds no violation in any of them. The layout of `srr_apb_regs` from
+`srr_lockstep_axi` from 2abb738 and of `srr_sequencer` and `srr_commit_if` from 6a3f37b were
+filled with fill cells alone, and the KLayout DRC finds no violation in any of them. The layout of `srr_apb_regs` from
 9898b0e was filled with fill cells alone, and the KLayout DRC has not been run on it. The KLayout DRC is not part of `make pnr`. The fill step comes
 after routing and changes neither the routing nor the timing.
 
