@@ -54,6 +54,16 @@ Row R31 is a fault of the drain handshake found in a top-level case after those 
 was reviewed in the same way, from the requirements, the interface specification and the changed
 RTL, with cases worked cycle by cycle and run on copies of the top-level bench.
 
+Row R33 is a fault of the lockstep ports found in a top-level case. Its fix was reviewed from
+the interface specification and the RTL of the sequencer, the core ports, the lockstep unit and
+the restore streamers, with START and RESUME, loads and stores, both ports, both modes and a
+RESUME that changes the mode worked cycle by cycle. The same review checked that the pending-store
+queue, which went back to one comparator after the head select for the layout of the commit
+interface, leaves the ports of ``srr_commit_if`` unchanged. Yosys proved the two versions equal
+at every output and flop from any state in which their flops are equal (``equiv_induct``, with the
+asynchronous reset modelled as synchronous), and a bounded check from reset to 8 cycles passed.
+Neither part found another fault.
+
 Row R32 comes from a review of the sequencer's copies of CTRL.MODE and INTERVAL and of its
 shorter paths from the error reports to the VP, made from the same documents, the changed RTL and
 the units that report errors, with cases worked cycle by cycle and run on the sequencer bench.
@@ -741,6 +751,23 @@ Findings
        one cycle behind CTRL like the units that report
      - ``test_mode_change_report`` of ``make unit-sequencer`` fails on the old RTL (nothing
        logged, ERR_COUNT unchanged) and passes now
+   * - R33
+     - Core 1's load in the access phase of START or RESUME in lockstep. The context is drained
+       or halted after reset, and core 1 presents a load in the access cycle of the COMMAND
+       write while core 0 presents nothing. The port accepts it, but the squash of an idle port
+       came from the context state alone and ended in the next cycle, some 20 cycles before the
+       restart. Port 1 then counted as disabled and dropped its read order with the answer still
+       queued, so core 1 got no R before its restart and from then on was not shown the R's
+       that core 0 was shown.
+     - High
+     - Fixed in the sequencer. A flag per port holds the squash from the idle state until that
+       core's own restart, as after a rollback. The interface specification now says that the
+       port answers until the restart. Three assertions of the sequencer checker hold the squash
+       at the port until the restart and end it there
+     - ``resume_load`` (RESUME, SEQUENCE load) and ``start_load`` (START, plain load and
+       SEQUENCE load) fail on the old RTL with the load answered after core 1's restart and pass
+       with the fix. ``port_squash_out_until_restart`` fails on the old sequencer in
+       ``make unit-sequencer``
 
 Changes without a finding
 -------------------------

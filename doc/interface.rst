@@ -1108,8 +1108,11 @@ drain VP of a DRAIN handshake, while it is DRAINED, and while it is ESCALATED. T
 field reads DRAINING both while the context halts for the handshake, when it still runs, and
 while it waits for its drain. The cores of a context that does not run are halted and should
 issue nothing. If a request arrives on a port of such a context all the same, the port accepts it
-and answers it with no side effect, as during a rollback. The answer to such a request is lost if
-the core has not taken it when the mode changes.
+and answers it with no side effect, as during a rollback. The port keeps answering this way after
+START or RESUME, while the context restores, until its own core restarts, so a request accepted
+in the access phase of the command is answered before that restart. In lockstep core 1 restarts
+two cycles after core 0 and is answered by port 1 until then. The answer to such a request is
+lost if the core has not taken it when the mode changes.
 
 An error of such a context that would roll back in a running context (a parity input, a commit or
 AXI request mismatch, for example) is logged and counted in ERR_COUNT and has no other effect. It

@@ -32,6 +32,7 @@ bind srr_sequencer srr_sequencer_checker u_sequencer_checker (
     .core_abort_i      (seq_core_abort_o),
     .core_halt_i       (seq_core_halt_o),
     .port_squash_i     (port_squash_q),
+    .port_squash_out_i (seq_port_squash_o),
     .forward_squash_i  (seq_forward_squash_o),
     .error_selected_i  (error_selected),
     .commit_error_i    (commit_seq_error_i),

@@ -36,6 +36,7 @@ module srr_sequencer_checker
     input logic           [   NumCores-1:0] core_abort_i,
     input logic           [   NumCores-1:0] core_halt_i,
     input logic           [   NumCores-1:0] port_squash_i,
+    input logic           [   NumCores-1:0] port_squash_out_i,
     input logic           [NumContexts-1:0] forward_squash_i,
     input srr_error_t     [NumContexts-1:0] error_selected_i,
     input srr_error_t     [NumContexts-1:0] commit_error_i,
@@ -288,6 +289,19 @@ module srr_sequencer_checker
     port_squash_ends_at_restart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       core_restart_i[core] |=> !port_squash_i[core] || core_abort_i[core]);
+
+    // The squash seen by the port, idle squash included, lasts until the core restarts
+    port_squash_out_until_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_squash_out_i[core] && !core_restart_i[core] |=> port_squash_out_i[core]);
+
+    port_squash_out_ends_at_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_restart_i[core] |=> !port_squash_out_i[core] || core_abort_i[core]);
+
+    port_squashed_while_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      context_idle[lockstep ? 0 : core] |-> port_squash_out_i[core]);
 
     // A core restarts only with its abort and halt low
     restart_with_abort_halt_low :

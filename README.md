@@ -581,7 +581,7 @@ as KNOWN without failing. No run is listed there now.
 | Item | Kind | Reason |
 |---|---|---|
 | Cells 137,532 and flops 23,390 against the plan's 55,000 and 16,500 (`make synth`) | missed budget | The plan counted flops and enable muxes but no per-entry logic. The units that stay far above it are explained under "Synthesis by unit" |
-| Timing changes without review | not reviewed | The self-test copies of `srr_apb_regs`, the mode copies of `srr_forward` and `srr_commit_if`, the registered decode verdicts of forwarding, and the port squash and port stream selection moved out of `srr_top` have had no independent review. Yosys equivalence checks of `srr_apb_regs` and `srr_forward` against their earlier RTL passed (given equal mode copies), and the full top-level suite of `.ci/run` passes on them |
+| Timing changes without review | not reviewed | The self-test copies of `srr_apb_regs`, the mode copies of `srr_forward` and `srr_commit_if`, the registered decode verdicts of forwarding, and the port squash and port stream selection moved out of `srr_top` have had no independent review. Yosys equivalence checks of `srr_apb_regs` and `srr_forward` against their earlier RTL passed (given equal mode copies), and the full top-level suite of `.ci/run` passes on them. The later idle squash that lasts until each core's restart and the return of the pending-store queue to one comparator were reviewed on their own (R33 of `doc/design_review.rst`) |
 | Changes made after the last review | reviewed, runs incomplete | Rows from R30 of `doc/design_review.rst` come from an independent review of the lockstep abort that lasts until the cores have been halted for three cycles (R22), the PC of core 0 in ERR_ADDR on a commit mismatch, the split of `srr_journal.sv` and `srr_apb_regs.sv` into modules, the per-bank closing bit and the fix of R29. It found one fault (R30): a report flagged while a context aborts was logged ahead of the rollback's own report, which the longer lockstep abort made more likely. The sequencer now logs in flag order, and `abort_log_first` passes. The other changes showed no failing case. Each split module was run beside the module it replaced on random stimulus with no output differing. The review ran `make unit-sequencer`, `make unit-regmap` and the top-level runs listed in the Runs section of `doc/design_review.rst`. It did not run `make top-test` as a whole, `make unit-journal`, `make campaign`, `make formal`, `make coverage`, `make mutants`, `make synth` or `make pnr`. The note of a closing tag rewritten before its repair, with the landing hold that goes with it, was reviewed on its own with `make unit-journal` and `tag_rewrite_close` and showed no failing case. Two later changes have had no review of their own: the fix of R30 (one held report slot in the sequencer) and the in-flight table that writes the picked request into its lowest free entry in every cycle The held B and R beats toward core 1, the lockstep size check of core 1's stores, the watermark clipped to the ring size and the ERR_COUNT event came later again. A review of them read their RTL and checkers against the specification and worked cases cycle by cycle, with no simulation. It found that a held beat could take a beat of port 1 with it, or take an owed response of a new request, across a mode change, and that the pause of `assert_mirror_delay` and `assert_mirror_responses` in `srr_lockstep_axi_checker` could last for the rest of a run. Both are fixed and tested in `make unit-coreside`, and the fix has had no review of its own. The drain wait for owed responses (R31) came last. Its own review worked its cases cycle by cycle and ran them on copies of the top-level bench, and found no RTL fault (see `doc/design_review.rst`) |
 | Upsets in closing entries at the top level | limit | `close_window_lockstep` flips one or two word-address bits in the tag of the newest or the oldest closing entry in lockstep, one cycle after the VP while the entry is still unvalidated. `close_window_load_lockstep` and `close_window_load_split` flip one or two SRAM data bits of a closing entry in the VP cycle, and a load then reads that entry before it is validated. The program `t_close_window` stores pairs and triples of fresh words with a load behind each, and the tests force a VP behind every store. All three run with RETRY_LIMIT 0 and pass. A single upset is repaired or corrected and logged with no rollback, the load gets the stored word, and the program ends as the golden run. A double upset escalates with cause 7 or 6 and no AW after the flag. A case that is not reached fails its test. With memory writes taking 40 cycles, no lockstep closing entry was still unvalidated two cycles after the VP in a run of 479 VPs, because a store lands in the VP cycle when its bank is free. No lockstep test therefore flips a tag two cycles after the VP (`close_window_error` does so in split mode). The tests decide that a load read inside the window from the SRAM port and the validated bits of the block, read through `srr_upset_sites` |
 | Validated and closing half of the tag error reduction | limit of the tag self-test | A tag self-test run writes open tags only, because a validated one would start a tag repair, and no epoch closes during a run. The closing gate of the open-error reduction and the repair request of each entry are therefore not exercised, and `make selftest-coverage` counts their faults as undetected (the reduction group is at 72.70%) |
