@@ -89,12 +89,12 @@ it has none), so the runs differ from one another but every CI run repeats them 
 | `make gl-reset` | Icarus simulation of the synthesized netlist from unknown state through a reset; fails on a control output that stays unknown (outside CI) |
 | `make gl-program` | The `sort_lockstep` run of the test list on the synthesized netlist in Verilator (outside CI) |
 
-`.ci/run` passed on a clean clone of commit d3194cc with an empty `HOME`: lint and elaboration
+`.ci/run` passed on a clean clone of commit 694c956 with an empty `HOME`: lint and elaboration
 clean, the ten unit testbenches passing (the journal and tag self-test benches at both depths),
-all 80 top-level runs passing with no known failure, the ten proofs passing and every cover of
+all 86 top-level runs passing with no known failure, the ten proofs passing and every cover of
 their five cover tasks reached, the coverage above its targets, and all 30 mutant rows killed.
-It took 20 minutes 8 seconds of wall time and 108 minutes of CPU time (104 user, 4 system) on
-an 8-core machine with little other work. Later commits change only the README.
+It took 10 minutes 48 seconds of wall time and 83 minutes of CPU time (79 user, 3 system) on an
+8-core machine with little other work. Later commits change only the README.
 
 kyupy 0.0.6 needs Python 3.12 or later, while the default `python3` here is 3.11, so
 `make selftest-coverage` installs kyupy and numba from PyPI into a virtual environment under
@@ -129,7 +129,7 @@ process takes more CPU time than on an idle machine, and repeated runs differ by
 
 | Work | CPU time | Measured by |
 |---|---:|---|
-| Whole `.ci/run`, 8-core machine with little other work | 108 min, 20 min 8 s wall | `time .ci/run` on a clean clone of d3194cc with an empty `HOME` |
+| Whole `.ci/run`, 8-core machine with little other work | 83 min, 10 min 48 s wall | `time .ci/run` on a clean clone of 694c956 with an empty `HOME` |
 | Whole `.ci/run`, 8-core machine shared with layouts and other runs at a load average of 12 to 27 | 155 min, 91 min 4 s wall | `time .ci/run` on a clean clone of a047d3c with an empty `HOME`, passing with 84 top-level runs and one known failure |
 | Whole `.ci/run`, 2 cores (`taskset -c 0,1`, `nproc` 2) on the same machine | 100 min, 50 min 27 s wall | `time .ci/run` on a clean clone of 3deca06 with an empty `HOME`, passing |
 | Top-level runs, all 80, in that `.ci/run` | 59 min | the times `make top-test` printed |
