@@ -309,7 +309,7 @@ The same properties are concurrent assertions in these bound checkers, listed in
 | Upsets corrected, rolled back or escalated | at least 99.9% of 20,000 | 100.000% of 20,000 counted upsets, all 16 shards run to their end and passing their own outcome checks: 7,746 corrected, 5,570 rolled back, 6,684 escalated, 0 masked, 0 missed, and 6,594 more upsets dead and not counted. Run on the RTL of commit 5a6331b, before the in-flight table change and the fix of R30 | yes | `make campaign` |
 | Run time of the campaign, 16 shards of 1,250 injections | none | 61 min wall on 8 cores shared with a `.ci/run` and other builds | | `make campaign` |
 | Stuck-at faults of the checkers detected by the self-test patterns | 95% | 97.30%, 186,068 of 191,234 (journal decoders 97.72%, checkpoint decoders 97.85%, commit comparator 99.16%, AXI request compare 96.99%, 128 tag checkers 98.90%, tag error reduction 72.70%, its 30 word-address cones 95.69%) | yes | `make selftest-coverage` |
-| RTL line and branch coverage over the top-level runs | 90% each | 98.6% of lines (2,971 of 3,012), 97.6% of branches (2,035 of 2,086); the five cover points are hit 17 to 8,572 times | yes | `make coverage` |
+| RTL line and branch coverage over the top-level runs | 90% each | 98.6% of lines (2,968 of 3,009), 97.6% of branches (2,037 of 2,088); the five cover points are hit 17 to 8,572 times | yes | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, none proved equivalent | yes | `make mutants` |
 | Cells, full size | about 55,000 (plan) | 137,532 | no | `make synth` |
 | Flops, full size | about 16,500 (plan) | 23,390 | no | `make synth` |
